@@ -1,0 +1,437 @@
+// Configuration, stream, operation and keystream types shared by every unit.
+package lve_pkg;
+
+  // CONFIGURATION
+  typedef struct packed {
+    int unsigned ports;           // PON ports, each with DS and US
+    int unsigned pipelines;       // AES-128 pipelines
+    int unsigned onus;            // unicast key pairs per port
+    int unsigned cls_rows;        // rows per classifier way
+    int unsigned stash;           // classifier stash entries per port
+    int unsigned latency;         // input beat to output beat
+    int unsigned ds_fifo_depth;   // beats per DS delay FIFO
+    int unsigned us_fifo_depth;   // beats per US delay FIFO
+    int unsigned ds_ring_depth;   // keystream blocks per DS ring
+    int unsigned us_ring_depth;   // keystream blocks per US ring
+    int unsigned ds_records;      // live DS fragments per port
+    int unsigned us_records;      // live US fragments per port
+    int unsigned ds_decisions;    // DS decisions held by a CB generator
+    int unsigned us_decisions;    // US decisions held by a CB generator
+    int unsigned op_queue_depth;  // per lane in front of the merge
+    int unsigned ds_backlog;      // DS blocks admitted and not yet granted, all ports
+  } lve_cfg_t;
+
+  localparam lve_cfg_t LVE_CFG_DEFAULT = '{
+      ports: 8,
+      pipelines: 4,
+      onus: 128,
+      cls_rows: 256,
+      stash: 8,
+      latency: 48,
+      ds_fifo_depth: 64,
+      us_fifo_depth: 24,
+      ds_ring_depth: 32,
+      us_ring_depth: 16,
+      ds_records: 64,
+      us_records: 16,
+      ds_decisions: 16,
+      us_decisions: 16,
+      op_queue_depth: 4,
+      ds_backlog: 24
+  };
+
+  localparam lve_cfg_t LVE_CFG_LAYOUT = '{
+      ports: 2,
+      pipelines: 2,
+      onus: 128,
+      cls_rows: 256,
+      stash: 8,
+      latency: 48,
+      ds_fifo_depth: 64,
+      us_fifo_depth: 24,
+      ds_ring_depth: 32,
+      us_ring_depth: 16,
+      ds_records: 64,
+      us_records: 16,
+      ds_decisions: 16,
+      us_decisions: 16,
+      op_queue_depth: 4,
+      ds_backlog: 24
+  };
+
+  localparam lve_cfg_t LVE_CFG_SMOKE = '{
+      ports: 1,
+      pipelines: 1,
+      onus: 128,
+      cls_rows: 256,
+      stash: 8,
+      latency: 48,
+      ds_fifo_depth: 64,
+      us_fifo_depth: 24,
+      ds_ring_depth: 32,
+      us_ring_depth: 16,
+      ds_records: 64,
+      us_records: 16,
+      ds_decisions: 16,
+      us_decisions: 16,
+      op_queue_depth: 4,
+      ds_backlog: 24
+  };
+
+  // FIXED WIDTHS
+  // Struct fields are sized for the largest build; a configuration only
+  // uses the low part of each index.
+  localparam int unsigned MAX_PORTS = 8;
+  localparam int unsigned MAX_PIPELINES = 4;
+  localparam int unsigned MAX_PD = 2 * MAX_PORTS;
+
+  localparam int unsigned DATA_W = 64;
+  localparam int unsigned KEEP_W = DATA_W / 8;
+  localparam int unsigned BLOCK_W = 128;
+  localparam int unsigned KEY_W = 128;
+  localparam int unsigned TUSER_W = 64;
+
+  localparam int unsigned PORT_ID_W = 16;
+  localparam int unsigned LEN_W = 14;  // payload bytes, 1 to 16,383
+  localparam int unsigned OFFSET_W = 18;  // byte offset within the frame
+  localparam int unsigned FRAME_LEN_W = 19;  // frame length in bytes, up to 262,144
+  localparam int unsigned FCNT_W = 48;
+  localparam int unsigned FCNT_LOW_W = 4;
+  localparam int unsigned ONU_W = 7;
+  localparam int unsigned SLOT_W = ONU_W + 1;  // unicast key slot, {onu, slot}
+  localparam int unsigned CB_INDEX_W = 24;
+  localparam int unsigned HW_INDEX_W = 15;  // high-water next index
+  localparam int unsigned BLOCKS_W = 10;  // block number within a fragment
+  localparam int unsigned REC_W = 6;
+  localparam int unsigned RING_W = 5;
+  localparam int unsigned PD_W = 4;
+  localparam int unsigned STAMP_W = 8;
+  localparam int unsigned GRACE_W = 8;
+  localparam int unsigned STAT_W = 48;
+
+  localparam int unsigned MAX_FRAME_LEN = 262144;
+  localparam int unsigned MAX_FRAG_LEN = 16383;
+
+  // LATENCY BUDGET
+  localparam int unsigned AES_LATENCY = 22;  // pipeline input to output, in cycles
+  localparam int unsigned INTAKE_BEAT_DELAY = 2;  // input handshake to combine write port
+  // A block that enters a pipeline no later than its first beat's input
+  // cycle plus this offset is used by that beat without a miss.
+  localparam int unsigned KS_DEADLINE_OFFSET = 23;
+
+  // DIRECTIONS AND PORT-DIRECTIONS
+  typedef enum logic {
+    DIR_DS = 1'b0,
+    DIR_US = 1'b1
+  } lve_dir_e;
+
+  // pd = 2 * port + dir
+  typedef logic [PD_W-1:0] lve_pd_t;
+
+  // ERROR CLASSES
+  typedef enum logic [3:0] {
+    ERR_NONE     = 4'd0,
+    ERR_HEADER   = 4'd1,
+    ERR_DESC     = 4'd2,
+    ERR_FRAME    = 4'd3,
+    ERR_BURST    = 4'd4,
+    ERR_PORT_ID  = 4'd5,
+    ERR_KEY      = 4'd6,
+    ERR_REUSE    = 4'd7,
+    ERR_LENGTH   = 4'd8,
+    ERR_CONTRACT = 4'd9,
+    ERR_DEADLINE = 4'd10,
+    ERR_INIT     = 4'd11
+  } lve_err_e;
+
+  localparam int unsigned NUM_CLASSES = 12;
+
+  // STREAM SIDEBAND
+  // First beat of a fragment, in and out. The tail fields are zero on input
+  // and on every output beat but the last.
+  typedef struct packed {
+    logic [2:0]            pad;
+    logic                  err;        // tail: the fragment has an error class
+    lve_err_e              err_class;  // tail
+    logic [FCNT_LOW_W-1:0] fcnt_low;
+    logic                  hdr_err;
+    logic [1:0]            key_index;  // 0 clear, 1 slot A, 2 slot B, 3 reserved
+    logic                  last_frag;
+    logic [OFFSET_W-1:0]   offset;
+    logic [LEN_W-1:0]      length;
+    logic [PORT_ID_W-1:0]  port_id;
+  } lve_desc_t;
+
+  typedef enum logic {
+    MARK_FRAME = 1'b0,
+    MARK_BURST = 1'b1
+  } lve_mark_kind_e;
+
+  // A mark is a single null beat (TKEEP zero, TLAST high) at a packet start.
+  typedef struct packed {
+    lve_mark_kind_e    kind;
+    logic [14:0]       pad;
+    logic [FCNT_W-1:0] fcnt;  // frame mark
+  } lve_frame_mark_t;
+
+  typedef struct packed {
+    lve_mark_kind_e      kind;
+    logic [19:0]         pad;
+    logic [ONU_W-1:0]    onu;
+    logic [OFFSET_W-1:0] length;  // burst length in bytes
+    logic [OFFSET_W-1:0] offset;  // burst start within the frame
+  } lve_burst_mark_t;
+
+  typedef union packed {
+    lve_desc_t          desc;
+    lve_frame_mark_t    frame;
+    lve_burst_mark_t    burst;
+    logic [TUSER_W-1:0] bits;
+  } lve_tuser_t;
+
+  // CLASSIFIER
+  typedef struct packed {
+    logic                 valid;
+    logic [PORT_ID_W-1:0] port_id;
+    logic [ONU_W-1:0]     onu;
+    logic                 bcast;
+    logic                 encrypt;
+  } lve_cls_entry_t;
+
+  localparam int unsigned CLS_ENTRY_W = $bits(lve_cls_entry_t);
+  localparam int unsigned CLS_WAYS = 4;
+  localparam int unsigned CLS_ROW_W = 8;
+
+  typedef enum logic [2:0] {
+    CLS_LOOKUP = 3'd0,
+    CLS_INSERT = 3'd1,
+    CLS_DELETE = 3'd2,
+    CLS_MODIFY = 3'd3,
+    CLS_READ   = 3'd4,
+    CLS_CLEAR  = 3'd5   // clear row req_row_i of every way and that stash entry
+  } lve_cls_op_e;
+
+  localparam int unsigned CLS_LATENCY = 3;  // request to response, in cycles
+
+  // H3 hash of a port ID per way: XOR of H3_Q[way][i] over the bits i set in the port ID.
+  typedef logic [CLS_ROW_W-1:0] lve_h3_row_t;
+
+  localparam lve_h3_row_t H3_Q[CLS_WAYS][PORT_ID_W] = '{
+      '{
+          8'h3a,
+          8'hc5,
+          8'h71,
+          8'h9e,
+          8'h2d,
+          8'hb4,
+          8'h58,
+          8'he7,
+          8'h16,
+          8'hab,
+          8'h4f,
+          8'hd2,
+          8'h83,
+          8'h6c,
+          8'hf9,
+          8'h25
+      },
+      '{
+          8'hd1,
+          8'h4b,
+          8'ha6,
+          8'h1f,
+          8'he8,
+          8'h73,
+          8'h9c,
+          8'h35,
+          8'hca,
+          8'h57,
+          8'h2e,
+          8'hb9,
+          8'h64,
+          8'hf3,
+          8'h08,
+          8'h8d
+      },
+      '{
+          8'h6f,
+          8'hb2,
+          8'h19,
+          8'hc4,
+          8'h7d,
+          8'h26,
+          8'he1,
+          8'h5a,
+          8'ha3,
+          8'h3e,
+          8'hd5,
+          8'h48,
+          8'h97,
+          8'h0b,
+          8'h7c,
+          8'hf6
+      },
+      '{
+          8'h94,
+          8'h2f,
+          8'hdb,
+          8'h63,
+          8'h0e,
+          8'hc7,
+          8'h35,
+          8'ha8,
+          8'h51,
+          8'hec,
+          8'h8a,
+          8'h1d,
+          8'hbf,
+          8'h42,
+          8'he5,
+          8'h79
+      }
+  };
+
+  // COMMANDS
+  typedef enum logic [3:0] {
+    CMD_NOP        = 4'd0,
+    CMD_CLS_INSERT = 4'd1,
+    CMD_CLS_DELETE = 4'd2,
+    CMD_CLS_MODIFY = 4'd3,
+    CMD_CLS_READ   = 4'd4,
+    CMD_KEY_LOAD   = 4'd5,
+    CMD_ANNOUNCE   = 4'd6,
+    CMD_ZEROIZE    = 4'd7
+  } lve_cmd_op_e;
+
+  typedef enum logic [3:0] {
+    RES_OK          = 4'd0,
+    RES_CLS_FULL    = 4'd1,
+    RES_CLS_DUP     = 4'd2,
+    RES_CLS_MISSING = 4'd3,
+    RES_KEY_IN_USE  = 4'd4,
+    RES_KEY_PENDING = 4'd5,
+    RES_KEY_GRACE   = 4'd6,
+    RES_ZEROIZING   = 4'd7,
+    RES_SW_PAST     = 4'd8,
+    RES_SW_ACTIVE   = 4'd9,
+    RES_SW_EMPTY    = 4'd10,
+    RES_SW_STALE    = 4'd11,
+    RES_SW_HALF     = 4'd12,
+    RES_SW_GRACE    = 4'd13,
+    RES_BAD_ARG     = 4'd14
+  } lve_result_e;
+
+  typedef struct packed {
+    lve_cmd_op_e          op;
+    logic [PORT_ID_W-1:0] port_id;
+    logic [ONU_W-1:0]     onu;
+    logic                 bcast;    // broadcast context instead of an ONU
+    logic                 encrypt;
+    logic                 slot;     // 0 slot A, 1 slot B
+    logic [KEY_W-1:0]     key;
+    logic [FCNT_W-1:0]    frame;    // switch frame F
+    logic [GRACE_W-1:0]   grace;    // US grace length, sampled at announcement
+  } lve_cmd_t;
+
+  typedef struct packed {
+    lve_result_e          result;
+    lve_cls_entry_t       entry;     // classifier read
+    logic                 in_stash;
+    logic [1:0]           way;
+    logic [CLS_ROW_W-1:0] row;
+  } lve_cmd_rsp_t;
+
+  // OPERATIONS INTO THE PORT CONTROL PIPELINE
+  typedef enum logic [1:0] {
+    OP_FRAG  = 2'd0,
+    OP_FRAME = 2'd1,
+    OP_BURST = 2'd2
+  } lve_op_kind_e;
+
+  typedef struct packed {
+    lve_op_kind_e      kind;
+    logic [REC_W-1:0]  record;
+    lve_desc_t         desc;         // as received, tail fields zero
+    logic [FCNT_W-1:0] fcnt;         // frame count of the fragment or the mark
+    logic              confirmed;    // that frame count is confirmed
+    logic              burst_valid;  // US: the fragment lies in a good burst
+    logic [ONU_W-1:0]  burst_onu;    // US: owner of that burst
+    lve_err_e          err;          // first error found at intake
+  } lve_op_t;
+
+  // DECISIONS
+  typedef enum logic [1:0] {
+    ACT_CLEAR = 2'd0,  // pass unchanged
+    ACT_CRYPT = 2'd1,  // XOR keystream
+    ACT_DROP  = 2'd2   // never leaves
+  } lve_action_e;
+
+  typedef struct packed {
+    logic [REC_W-1:0]      record;
+    lve_action_e           action;
+    lve_err_e              err;     // class, ERR_NONE when clean
+    lve_desc_t             desc;    // output descriptor, key_index as used
+    logic [KEY_W-1:0]      key;
+    logic [FCNT_W-1:0]     fcnt;
+    logic [CB_INDEX_W-1:0] index0;  // offset / 8
+  } lve_decision_t;
+
+  // BEATS INTO THE COMBINE UNIT
+  // Marks keep their TUSER in data, since a null beat carries no payload.
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
+    logic              first;
+    logic              last;
+    logic              mark;
+    logic              len_err;   // the packet ends here on a length fault
+    logic              contract;  // null terminator of a US fragment cut for room
+    logic [REC_W-1:0]  record;
+    logic              odd;       // second beat of its block
+  } lve_beat_t;
+
+  // Block tick: the first beat of a block has been accepted.
+  typedef struct packed {
+    logic [REC_W-1:0]    record;
+    logic [BLOCKS_W-1:0] block;
+    logic [STAMP_W-1:0]  stamp;    // input cycle of the block's first beat
+  } lve_tick_t;
+
+  // KEYSTREAM
+  typedef struct packed {
+    logic [KEY_W-1:0]   key;
+    logic [BLOCK_W-1:0] cb;
+    logic [RING_W-1:0]  slot;
+    logic [STAMP_W-1:0] deadline;
+  } lve_ks_req_t;
+
+  typedef struct packed {
+    logic              kat;   // self-test block
+    logic [PD_W-1:0]   pd;
+    logic [RING_W-1:0] slot;
+  } lve_ks_tag_t;
+
+  // STATISTICS
+  // Per port-direction and class: fragments and bytes. Bytes of ERR_NONE count
+  // every payload byte sent; bytes of any other class count bytes dropped.
+  typedef struct packed {
+    lve_err_e         cls;
+    logic             frag;        // count one fragment in cls
+    logic [LEN_W-1:0] sent_bytes;  // added to bytes of ERR_NONE
+    logic [LEN_W-1:0] drop_bytes;  // added to bytes of cls
+  } lve_stat_ev_t;
+
+  // COUNTER BLOCK
+  function automatic logic [BLOCK_W-1:0] counter_block(lve_dir_e dir, logic [FCNT_W-1:0] fcnt,
+                                                       logic [CB_INDEX_W-1:0] index);
+    counter_block = '0;
+    counter_block[127] = dir;
+    counter_block[71:24] = fcnt;
+    counter_block[23:0] = index;
+  endfunction
+
+  function automatic lve_pd_t pd_of(int unsigned port, lve_dir_e dir);
+    pd_of = lve_pd_t'(2 * port + int'(dir));
+  endfunction
+
+endpackage
