@@ -1,0 +1,77 @@
+# TOOL PATHS
+SIM_TOOL ?= poppy
+SYNTH_TOOL ?= gatesyn
+PNR_TOOL ?= $(shell command -v laypnr)
+EQ_TOOL ?= eqcheck
+
+# SIMULATION
+# $(call SIM,file list,top,seed,DPI library or empty,plusargs)
+SIM = $(SIM_TOOL) sim -F $(1) --top $(2) --seed $(3) $(if $(strip $(4)),-sv_lib $(basename $(abspath $(4)))) $(5)
+
+# ELABORATION
+# $(call ELAB,top,file list,trusted macro models)
+ELAB = $(SYNTH_TOOL) lint --top $(1) --rules chip --no-latches $(foreach model,$(3),--ours $(model)) -F $(2)
+
+# SYNTHESIS
+# $(call SYNTH,top,file list,SDC,output folder). The standard cells come
+# first because the first library sets the time unit (ps).
+SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH = $(SYNTH_TOOL) --top $(1) $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) --sdc $(3) \
+	--same-polarity --threads $(NPROC) $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') \
+	--stages $(4)/stages --stat $(4)/$(1).stat -o $(4)/$(1).v -F $(2)
+
+# The run passes only if its closing timing note finds the clock met, or
+# finds no logic on a timed path.
+SYNTH_MET = grep 'FLOW-040' $(1) | grep -qE 'is met|no timed path'
+
+# PLACE AND ROUTE
+# $(call PNR,netlist,SDC,work folder,flow target). The netlist and SDC are
+# laid where the stock flow's synthesis would write them, and make is told
+# they are old, so that the flow starts at the floorplan.
+PNR_RESULTS = $(1)/results/asap7/$(LAYOUT_NICKNAME)/base
+define PNR
+mkdir -p $(call PNR_RESULTS,$(3))
+cp $(1) $(call PNR_RESULTS,$(3))/1_2_yosys.v
+cp $(2) $(call PNR_RESULTS,$(3))/1_2_yosys.sdc
+$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(3) OPENROAD_EXE=$(PNR_TOOL) SYNTH_NETLIST_FILES=$(1) NUM_CORES=$(NPROC) \
+	-o $(call PNR_RESULTS,$(3))/1_2_yosys.v -o $(call PNR_RESULTS,$(3))/1_2_yosys.sdc $(4)
+endef
+
+# The flow finishes even with routing faults or failing paths, so the layout
+# passes only if both reports exist, the router left no violation and no path
+# of the final report is violated.
+PNR_REPORTS = $(1)/reports/asap7/$(LAYOUT_NICKNAME)/base
+define PNR_CHECK
+test -f $(call PNR_REPORTS,$(1))/5_route_drc.rpt -a -f $(call PNR_REPORTS,$(1))/6_finish.rpt
+! grep -q 'violation type' $(call PNR_REPORTS,$(1))/5_route_drc.rpt
+! grep -q 'VIOLATED' $(call PNR_REPORTS,$(1))/6_finish.rpt
+endef
+
+# EQUIVALENCE
+# $(call EQ,top,file list,netlist,stages folder,work folder). The checker
+# refuses inputs in its own folder, so they go one level down.
+define EQ
+rm -rf $(5)/in
+mkdir -p $(5)/in
+cp $(3) $(5)/in/net.v
+cp -r $(4) $(5)/in/stages
+$(SYNTH_TOOL) ref --top $(1) $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) -o $(5)/in/ref.v -F $(2)
+printf '%s\n' \
+	"input_paths:" \
+	"  - ['in/ref.v', 'in/ref.v.boxes']" \
+	"  - ['in/net.v', 'in/ref.v.boxes']" \
+	"verilog_design1_top: '$(1)'" \
+	"verilog_design2_top: '$(1)'" \
+	"liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(SYNTH_LIBS),'$(lib)'))]" \
+	"mode: replace" \
+	"golden_x: free" \
+	"coarse_cells: true" \
+	"clock: ['clk_i']" \
+	"hints: ['in/stages']" \
+	"budget_wall_s: 1800" > $(5)/job.yaml
+cd $(5) && $(EQ_TOOL) --config job.yaml
+endef
+
+comma := ,
+space := $(subst ,, )
