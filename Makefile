@@ -1,0 +1,193 @@
+SHELL := bash
+
+include tools/tools.mk
+include dv/tests.mk
+
+BUILD := build
+NPROC ?= $(shell nproc)
+RTL_FILES := rtl/lve.f
+MACRO_FILES := rtl/lve_macros_sim.f
+MACRO_MODELS := $(addprefix rtl/,$(shell cat $(MACRO_FILES)))
+WAIVERS := dv/lint/waivers.vlt
+
+# BUILDS
+# Each build is a top module. lve_top takes LVE_CFG_DEFAULT, and the layout
+# and smoke builds are thin wrappers that pass LVE_CFG_LAYOUT (syn/) and
+# LVE_CFG_SMOKE (dv/tb/), because a struct parameter cannot be given on a
+# command line. Until lve_top exists the wrappers stand in.
+LINT_TOPS ?= lve_ram_1rw lve_ram_1r1w lve_fifo lve_reset_sync
+LINT_EXTRA_FILES ?=
+ELAB_TOPS ?= lve_ram_1rw lve_ram_1r1w lve_fifo lve_reset_sync
+SYNTH_TOP ?= lve_ram_1rw
+SYNTH_EXTRA_FILES ?=
+LAYOUT_TOP ?= lve_top_layout
+LAYOUT_NICKNAME ?= lve
+LAYOUT_FILES ?= syn/lve_top_layout.sv
+
+# PDK
+ASAP7_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+MACROS := fakeram_256x64 fakeram_256x128 fakeregfile_128x64 fakeregfile_64x64
+SLOW_LIBS := $(addprefix $(ASAP7_LIBS)/asap7sc7p5t_, \
+	AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+	OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_LIBS := $(SLOW_LIBS) $(addprefix $(ASAP7_LIBS)/,$(addsuffix .lib,$(MACROS)))
+SDC := syn/lve.sdc
+
+VERILATOR ?= verilator
+VERILATOR_FLAGS := --binary --timing --assert -j $(NPROC) --x-assign unique --x-initial unique \
+	-Wno-fatal $(WAIVERS)
+VERILATOR_RUN_FLAGS := +verilator+rand+reset+2
+COVERAGE_MIN ?= 90
+PASS_LINE := ^[0-9]+ passed, 0 failed$$
+
+.PHONY: ci lint test elab synth eq pnr model coverage formal mutants clean FORCE
+
+ci: lint elab test
+
+# LINT
+lint:
+	@status=0; for top in $(LINT_TOPS); do \
+	  echo "lint $$top"; \
+	  $(VERILATOR) --lint-only -Wall $(WAIVERS) -F $(RTL_FILES) -F $(MACRO_FILES) \
+	    $(LINT_EXTRA_FILES) --top-module $$top || status=1; \
+	  slang --quiet -Werror -F $(RTL_FILES) -F $(MACRO_FILES) $(LINT_EXTRA_FILES) \
+	    --top $$top || status=1; \
+	done; exit $$status
+
+# TESTS
+# $(call TEST_SUMMARY,name,result files)
+TEST_SUMMARY = passed=0; failed=0; for result in $(2); do \
+	  if [ "$$(cat $$result)" = pass ]; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); echo "failed: $${result%.result}.log"; fi; \
+	done; \
+	echo "$(1): $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
+# Every test runs at each of its seeds in the simulator and in Verilator. A
+# run passes only if it exits 0 and prints a line of passes with no failure.
+define test_rules
+$(BUILD)/test/$(1)/dpi.so: $$($(1)_DPI_SRCS)
+	@mkdir -p $$(@D)
+	$$(CC) -O2 -fPIC -shared $$($(1)_DPI_CFLAGS) -o $$@ $$^ $$($(1)_DPI_LIBS)
+
+$(BUILD)/test/$(1)/verilator/V$(1): FORCE
+	@mkdir -p $$(@D)
+	@echo "verilator build $(1)"
+	@$$(VERILATOR) $$(VERILATOR_FLAGS) -F $$($(1)_FILES) --top-module $$($(1)_TOP) \
+	  -Mdir $$(@D) -o V$(1) $$(abspath $$($(1)_DPI_SRCS)) \
+	  $$(if $$($(1)_DPI_CFLAGS),-CFLAGS "$$($(1)_DPI_CFLAGS)") \
+	  $$(if $$($(1)_DPI_LIBS),-LDFLAGS "$$($(1)_DPI_LIBS)") > $$(@D)/build.log 2>&1 \
+	  || { tail -20 $$(@D)/build.log; rm -f $$@; }
+
+$(foreach seed,$($(1)_SEEDS),$(BUILD)/test/$(1)/sim-$(seed).result): $(BUILD)/test/$(1)/sim-%.result: FORCE $(if $($(1)_DPI_SRCS),$(BUILD)/test/$(1)/dpi.so)
+	@mkdir -p $$(@D)
+	@if $$(call SIM,$$($(1)_FILES),$$($(1)_TOP),$$*,$(if $($(1)_DPI_SRCS),$(BUILD)/test/$(1)/dpi.so)) \
+	    > $$(@D)/sim-$$*.log 2>&1 && grep -Eq '$$(PASS_LINE)' $$(@D)/sim-$$*.log; \
+	  then echo pass > $$@; else echo fail > $$@; fi
+	@echo "$(1) simulator seed $$*: $$$$(cat $$@)"
+
+$(foreach seed,$($(1)_SEEDS),$(BUILD)/test/$(1)/verilator-$(seed).result): $(BUILD)/test/$(1)/verilator-%.result: $(BUILD)/test/$(1)/verilator/V$(1) FORCE
+	@if [ -x $$< ] && $$< +verilator+seed+$$* $$(VERILATOR_RUN_FLAGS) > $$(@D)/verilator-$$*.log 2>&1 \
+	    && grep -Eq '$$(PASS_LINE)' $$(@D)/verilator-$$*.log; \
+	  then echo pass > $$@; else echo fail > $$@; fi
+	@echo "$(1) Verilator seed $$*: $$$$(cat $$@)"
+
+$(1)_RESULTS := $(foreach seed,$($(1)_SEEDS),$(BUILD)/test/$(1)/sim-$(seed).result $(BUILD)/test/$(1)/verilator-$(seed).result)
+TEST_RESULTS += $$($(1)_RESULTS)
+
+.PHONY: test-$(1)
+test-$(1): $$($(1)_RESULTS)
+	@$$(call TEST_SUMMARY,test-$(1),$$^)
+endef
+$(foreach test,$(TESTS),$(eval $(call test_rules,$(test))))
+
+test: $(TEST_RESULTS)
+	@$(call TEST_SUMMARY,test,$^)
+
+# ELABORATION
+elab:
+	@status=0; for top in $(ELAB_TOPS); do \
+	  echo "elab $$top"; \
+	  $(call ELAB,$$top,$(RTL_FILES),$(MACRO_MODELS)) || status=1; \
+	done; exit $$status
+
+# SYNTHESIS
+synth:
+	@mkdir -p $(BUILD)/synth/$(SYNTH_TOP)
+	$(call SYNTH,$(SYNTH_TOP),$(RTL_FILES) $(SYNTH_EXTRA_FILES),$(SDC),$(BUILD)/synth/$(SYNTH_TOP)) \
+	  2>&1 | tee $(BUILD)/synth/$(SYNTH_TOP)/synth.log; \
+	  [ $${PIPESTATUS[0]} -eq 0 ] && $(call SYNTH_MET,$(BUILD)/synth/$(SYNTH_TOP)/synth.log)
+
+eq: synth
+	$(call EQ,$(SYNTH_TOP),$(RTL_FILES) $(SYNTH_EXTRA_FILES),$(BUILD)/synth/$(SYNTH_TOP)/$(SYNTH_TOP).v,$(BUILD)/synth/$(SYNTH_TOP)/stages,$(BUILD)/eq/$(SYNTH_TOP))
+
+# LAYOUT
+LAYOUT_SYNTH := $(BUILD)/synth/$(LAYOUT_TOP)
+LAYOUT_WORK := $(CURDIR)/$(BUILD)/pnr
+
+pnr:
+	@mkdir -p $(LAYOUT_SYNTH)
+	$(call SYNTH,$(LAYOUT_TOP),$(RTL_FILES) $(LAYOUT_FILES),$(SDC),$(LAYOUT_SYNTH)) \
+	  2>&1 | tee $(LAYOUT_SYNTH)/synth.log; [ $${PIPESTATUS[0]} -eq 0 ]
+	$(call PNR,$(abspath $(LAYOUT_SYNTH)/$(LAYOUT_TOP).v),$(SDC),$(LAYOUT_WORK),finish)
+	$(call PNR_CHECK,$(LAYOUT_WORK))
+	$(call EQ,$(LAYOUT_TOP),$(RTL_FILES) $(LAYOUT_FILES),$(call PNR_RESULTS,$(LAYOUT_WORK))/6_final.v,$(LAYOUT_SYNTH)/stages,$(BUILD)/eq/$(LAYOUT_TOP))
+
+# COVERAGE
+COVERAGE_DIR := $(BUILD)/coverage
+
+coverage:
+	@rm -rf $(COVERAGE_DIR); mkdir -p $(COVERAGE_DIR)
+	@set -e; for test in $(TESTS); do $(MAKE) --no-print-directory coverage-$$test; done
+	verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/*/*.dat
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/*/*.dat
+	@awk -v min=$(COVERAGE_MIN) -f dv/coverage.awk $(COVERAGE_DIR)/merged.info
+
+define coverage_rules
+coverage-$(1):
+	@mkdir -p $(COVERAGE_DIR)/$(1)
+	$$(VERILATOR) $$(VERILATOR_FLAGS) --coverage-line --coverage-user \
+	  -F $$($(1)_FILES) --top-module $$($(1)_TOP) -Mdir $(COVERAGE_DIR)/$(1)/obj -o V$(1) \
+	  $$(abspath $$($(1)_DPI_SRCS)) $$(if $$($(1)_DPI_CFLAGS),-CFLAGS "$$($(1)_DPI_CFLAGS)") \
+	  $$(if $$($(1)_DPI_LIBS),-LDFLAGS "$$($(1)_DPI_LIBS)") > $(COVERAGE_DIR)/$(1)/build.log 2>&1
+	@for seed in $$($(1)_SEEDS); do \
+	  $(COVERAGE_DIR)/$(1)/obj/V$(1) +verilator+seed+$$$$seed $$(VERILATOR_RUN_FLAGS) \
+	    +verilator+coverage+file+$(COVERAGE_DIR)/$(1)/seed-$$$$seed.dat > $(COVERAGE_DIR)/$(1)/seed-$$$$seed.log \
+	    || { echo "coverage: $(1) seed $$$$seed failed"; exit 1; }; \
+	done
+endef
+$(foreach test,$(TESTS),$(eval $(call coverage_rules,$(test))))
+
+# FORMAL, MODELS AND MUTANTS
+# Each list starts empty. A target with nothing to run fails, so that an
+# empty list is never taken for a pass.
+FORMAL_JOBS ?=
+MODELS ?=
+MUTANT_TABLE ?= dv/mutants/mutants.tsv
+MUTANT_SCRIPT ?= dv/mutants/run_mutants
+
+formal:
+	@[ -n "$(strip $(FORMAL_JOBS))" ] || { echo "formal: no proof is listed in FORMAL_JOBS"; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@status=0; for job in $(FORMAL_JOBS); do \
+	  sby -f -d $(BUILD)/formal/$$(basename $$job .sby) $$job || status=1; \
+	done; exit $$status
+
+model:
+	@[ -n "$(strip $(MODELS))" ] || { echo "model: no model is listed in MODELS"; exit 1; }
+	@mkdir -p $(BUILD)/model
+	@status=0; for model in $(MODELS); do \
+	  name=$$(basename $$model .m); \
+	  rumur --output $(BUILD)/model/$$name.c $$model \
+	  && $(CC) -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread \
+	  && timeout 300 $(BUILD)/model/$$name || status=1; \
+	done; exit $$status
+
+mutants:
+	@[ -f $(MUTANT_TABLE) ] || { echo "mutants: no table at $(MUTANT_TABLE)"; exit 1; }
+	@[ -x $(MUTANT_SCRIPT) ] || { echo "mutants: no script at $(MUTANT_SCRIPT)"; exit 1; }
+	$(MUTANT_SCRIPT) $(MUTANT_TABLE)
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:
