@@ -1,0 +1,2 @@
+-F ../../../rtl/lve.f
+lve_aes_pipe_tb.sv

@@ -1,0 +1,164 @@
+// One AES-128 encryption round in two stages, with its round key expanded alongside.
+module lve_aes_round #(
+    parameter type        tag_t       = logic,
+    parameter logic [7:0] ROUND_CONST = 8'h01,
+    parameter bit         FINAL       = 1'b0
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        in_valid_i,
+    input  logic [lve_pkg::BLOCK_W-1:0] in_state_i,
+    input  logic [  lve_pkg::KEY_W-1:0] in_key_i,
+    input  tag_t                        in_tag_i,
+    output logic                        out_valid_o,
+    output logic [lve_pkg::BLOCK_W-1:0] out_state_o,
+    output logic [  lve_pkg::KEY_W-1:0] out_key_o,
+    output tag_t                        out_tag_o
+);
+
+  localparam int unsigned BLOCK_W = lve_pkg::BLOCK_W;
+  localparam int unsigned KEY_W = lve_pkg::KEY_W;
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned WORD_W = 32;
+  localparam int unsigned BLOCK_BYTES = BLOCK_W / BYTE_W;
+  localparam int unsigned WORD_BYTES = WORD_W / BYTE_W;
+  localparam int unsigned KEY_WORDS = KEY_W / WORD_W;
+
+  typedef logic [BYTE_W-1:0] byte_t;
+  typedef logic [WORD_W-1:0] word_t;
+
+  // Byte 0 in FIPS-197 order is the most significant byte, and so is word 0.
+  function automatic byte_t block_byte(logic [BLOCK_W-1:0] block, int unsigned index);
+    return block[BLOCK_W-BYTE_W*(index+1)+:BYTE_W];
+  endfunction
+
+  function automatic word_t key_word(logic [KEY_W-1:0] key, int unsigned index);
+    return key[KEY_W-WORD_W*(index+1)+:WORD_W];
+  endfunction
+
+  function automatic byte_t xtime(byte_t value);
+    return {value[BYTE_W-2:0], 1'b0} ^ (value[BYTE_W-1] ? 8'h1b : 8'h00);
+  endfunction
+
+  // STAGE A: SUBBYTES AND SUBWORD
+  logic  [BLOCK_W-1:0] sub_state;
+  word_t               last_word;
+  word_t               rot_word;
+  word_t               sub_word;
+
+  for (genvar index = 0; index < BLOCK_BYTES; index++) begin : g_state_sbox
+    lve_aes_sbox u_sbox (
+        .data_i(in_state_i[BYTE_W*index+:BYTE_W]),
+        .data_o(sub_state[BYTE_W*index+:BYTE_W])
+    );
+  end
+
+  assign last_word = key_word(in_key_i, KEY_WORDS - 1);
+  assign rot_word  = {last_word[WORD_W-BYTE_W-1:0], last_word[WORD_W-1-:BYTE_W]};
+
+  for (genvar index = 0; index < WORD_BYTES; index++) begin : g_key_sbox
+    lve_aes_sbox u_sbox (
+        .data_i(rot_word[BYTE_W*index+:BYTE_W]),
+        .data_o(sub_word[BYTE_W*index+:BYTE_W])
+    );
+  end
+
+  logic                valid_a_q;
+  logic  [BLOCK_W-1:0] state_a_q;
+  logic  [  KEY_W-1:0] key_a_q;
+  word_t               word_a_q;  // SubWord(RotWord(w3)) with the round constant
+  tag_t                tag_a_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_a_q <= 1'b0;
+    end else begin
+      valid_a_q <= in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    state_a_q <= sub_state;
+    key_a_q   <= in_key_i;
+    word_a_q  <= sub_word ^ {ROUND_CONST, {(WORD_W - BYTE_W) {1'b0}}};
+    tag_a_q   <= in_tag_i;
+  end
+
+  // STAGE B: KEY STEP
+  // Word i of the new key is the XOR of words 0 to i of the old key and word_a_q. It is written
+  // flat rather than chained on word i-1, which keeps the key path as shallow as MixColumns.
+  logic [KEY_W-1:0] round_key;
+
+  always_comb begin
+    word_t prefix;
+    for (int index = 0; index < KEY_WORDS; index++) begin
+      prefix = word_a_q;
+      for (int older = 0; older <= index; older++) begin
+        prefix ^= key_word(key_a_q, older);
+      end
+      round_key[KEY_W-WORD_W*(index+1)+:WORD_W] = prefix;
+    end
+  end
+
+  // STAGE B: SHIFTROWS AND MIXCOLUMNS
+  logic [BLOCK_W-1:0] shifted;
+  logic [BLOCK_W-1:0] mixed;
+
+  // Row r of column c takes row r of column c + r.
+  always_comb begin
+    for (int column = 0; column < 4; column++) begin
+      for (int row = 0; row < 4; row++) begin
+        shifted[BLOCK_W-BYTE_W*(4*column+row+1)+:BYTE_W] =
+            block_byte(state_a_q, 4 * ((column + row) % 4) + row);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int column = 0; column < 4; column++) begin
+      for (int row = 0; row < 4; row++) begin
+        mixed[BLOCK_W-BYTE_W*(4*column+row+1)+:BYTE_W] = xtime(block_byte(shifted, 4 * column + row)
+            ) ^ xtime(block_byte(shifted, 4 * column + (row + 1) % 4)) ^ block_byte(
+            shifted, 4 * column + (row + 1) % 4) ^ block_byte(shifted, 4 * column + (row + 2) % 4) ^
+            block_byte(shifted, 4 * column + (row + 3) % 4);
+      end
+    end
+  end
+
+  logic               valid_b_q;
+  logic [BLOCK_W-1:0] state_b_q;
+  logic [  KEY_W-1:0] key_b_q;
+  tag_t               tag_b_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_b_q <= 1'b0;
+    end else begin
+      valid_b_q <= valid_a_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    state_b_q <= (FINAL ? shifted : mixed) ^ round_key;
+    key_b_q   <= round_key;
+    tag_b_q   <= tag_a_q;
+  end
+
+  assign out_valid_o = valid_b_q;
+  assign out_state_o = state_b_q;
+  assign out_key_o   = key_b_q;
+  assign out_tag_o   = tag_b_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Each attempt is gated by the sampled reset, because a flop still in reset at the releasing
+  // edge does not load that edge's input.
+  valid_latency_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && in_valid_i |-> ##2 out_valid_o);
+
+  idle_latency_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rst_ni && !in_valid_i |-> ##2 !out_valid_o);
+`endif
+
+endmodule
