@@ -1,0 +1,1043 @@
+// Testbench for the port control pipeline against a transaction model of the key rules.
+module tb_lve_port_ctrl;
+
+  import lve_pkg::*;
+
+  localparam lve_cfg_t CFG = LVE_CFG_SMOKE;
+  localparam int unsigned PERIOD = 4;
+  localparam int unsigned CONTEXTS = CFG.onus + 1;
+  localparam int unsigned BCAST = CFG.onus;
+  localparam int unsigned MAX_DECISION_DELAY = 14;
+  localparam int unsigned INDEX_LIMIT = 1 << HW_INDEX_W;
+  localparam int ANY = -1;
+
+  logic clk;
+  logic rst_n;
+  int passed;
+  int failed;
+  longint unsigned cycle;
+
+  // CLOCK AND RESET
+  initial begin
+    clk = 1'b0;
+    forever #(PERIOD / 2) clk = ~clk;
+  end
+
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #(PERIOD / 4) rst_n = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // DUT
+  logic ds_op_valid;
+  lve_op_t ds_op;
+  logic ds_op_pop;
+  logic us_op_valid;
+  lve_op_t us_op;
+  logic us_op_pop;
+  logic cmd_valid;
+  lve_cmd_t cmd;
+  logic cmd_ready;
+  logic rsp_valid;
+  lve_cmd_rsp_t rsp;
+  logic [NUM_CLASSES-1:0] us_policy;
+  logic ds_dec_valid;
+  lve_decision_t ds_dec;
+  logic us_dec_valid;
+  lve_decision_t us_dec;
+  logic init_done;
+  logic zeroizing;
+
+  lve_port_ctrl #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .ds_op_valid_i (ds_op_valid),
+      .ds_op_i       (ds_op),
+      .ds_op_pop_o   (ds_op_pop),
+      .us_op_valid_i (us_op_valid),
+      .us_op_i       (us_op),
+      .us_op_pop_o   (us_op_pop),
+      .cmd_valid_i   (cmd_valid),
+      .cmd_i         (cmd),
+      .cmd_ready_o   (cmd_ready),
+      .rsp_valid_o   (rsp_valid),
+      .rsp_o         (rsp),
+      .us_policy_i   (us_policy),
+      .ds_dec_valid_o(ds_dec_valid),
+      .ds_dec_o      (ds_dec),
+      .us_dec_valid_o(us_dec_valid),
+      .us_dec_o      (us_dec),
+      .init_done_o   (init_done),
+      .zeroizing_o   (zeroizing)
+  );
+
+  // CHECK COUNTING
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%s", what);
+    end
+  endfunction
+
+  // MODEL STATE
+  typedef struct {
+    bit ds_active;
+    bit us_active;
+    bit switch_valid;
+    bit target;
+    logic [FCNT_W-1:0] first;
+    logic [FCNT_W-1:0] last;
+    bit ds_taken;
+    bit us_taken;
+  } context_t;
+
+  typedef struct {
+    bit valid;
+    logic [FCNT_W-1:0] frame;
+    int index;
+  } mark_t;
+
+  lve_cls_entry_t table_m[int];
+  context_t context_m[CONTEXTS];
+  bit valid_m[CONTEXTS][2];
+  bit fresh_m[CONTEXTS][2];
+  logic [KEY_W-1:0] key_m[CONTEXTS][2];
+  mark_t mark_m[CONTEXTS][2][2];  // context, slot, direction
+  bit count_valid_m[2];
+  logic [FCNT_W-1:0] count_m[2];
+  bit zeroizing_m;
+
+  function automatic void clear_keys();
+    for (int c = 0; c < CONTEXTS; c++) begin
+      context_m[c] = '{default: 0};
+      for (int s = 0; s < 2; s++) begin
+        valid_m[c][s] = 0;
+        fresh_m[c][s] = 0;
+        for (int d = 0; d < 2; d++) begin
+          mark_m[c][s][d] = '{default: 0};
+        end
+      end
+    end
+  endfunction
+
+  function automatic void take(int c, int d);
+    if (!context_m[c].switch_valid) begin
+      return;
+    end
+    if (d == 0 && !context_m[c].ds_taken) begin
+      fresh_m[c][context_m[c].ds_active] = 0;
+      context_m[c].ds_active = context_m[c].target;
+      context_m[c].ds_taken = 1;
+    end
+    if (d == 1 && !context_m[c].us_taken) begin
+      context_m[c].us_active = context_m[c].target;
+      context_m[c].us_taken  = 1;
+    end
+  endfunction
+
+  function automatic void lazy_take(int c);
+    for (int d = 0; d < 2; d++) begin
+      if (count_valid_m[d] && count_m[d] >= context_m[c].first) begin
+        take(c, d);
+      end
+    end
+  endfunction
+
+  function automatic bit grace_open(int c);
+    return context_m[c].switch_valid && context_m[c].us_taken && count_valid_m[1]
+        && context_m[c].first <= count_m[1] && count_m[1] <= context_m[c].last;
+  endfunction
+
+  // MODEL OF ONE FRAGMENT OR MARK
+  function automatic lve_decision_t model_op(int d, lve_op_t op);
+    lve_decision_t dec;
+    lve_err_e err;
+    lve_cls_entry_t entry;
+    bit hit;
+    bit keyed;
+    int c;
+    int s;
+    int n;
+    int i;
+    logic [FCNT_W-1:0] f;
+
+    if (op.confirmed) begin
+      count_valid_m[d] = 1;
+      count_m[d] = op.fcnt;
+    end
+    dec = '0;
+    if (op.kind != OP_FRAG) begin
+      return dec;
+    end
+
+    f = op.fcnt;
+    hit = table_m.exists(int'(op.desc.port_id));
+    entry = hit ? table_m[int'(op.desc.port_id)] : '0;
+    c = entry.bcast ? BCAST : int'(entry.onu);
+    err = ERR_NONE;
+    keyed = 0;
+    s = 0;
+    if (op.err != ERR_NONE) begin
+      err = op.err;
+    end else if (!hit) begin
+      err = ERR_PORT_ID;
+    end else if (d == 1 && (entry.bcast || entry.onu != op.burst_onu)) begin
+      err = ERR_BURST;
+    end
+
+    if (err == ERR_NONE && op.confirmed && !zeroizing_m && f >= context_m[c].first) begin
+      if (context_m[c].switch_valid && (d == 0 ? !context_m[c].ds_taken : !context_m[c].us_taken))
+      begin
+        take(c, d);
+      end
+    end
+
+    dec.desc = op.desc;
+    if (d == 0) begin
+      s = context_m[c].ds_active;
+      dec.desc.key_index = (hit && entry.encrypt) ? 2'(s + 1) : 2'd0;
+      if (err == ERR_NONE && entry.encrypt) begin
+        if (zeroizing_m || !valid_m[c][s]) begin
+          err = ERR_KEY;
+        end else begin
+          keyed = 1;
+        end
+      end
+    end else if (err == ERR_NONE) begin
+      case (op.desc.key_index)
+        2'd0: if (entry.encrypt) err = ERR_KEY;
+        2'd3: err = ERR_KEY;
+        default: begin
+          s = op.desc.key_index - 1;
+          if (zeroizing_m || !valid_m[c][s]) begin
+            err = ERR_KEY;
+          end else if (s != context_m[c].us_active && !(context_m[c].switch_valid
+                       && context_m[c].us_taken && context_m[c].first <= f
+                       && f <= context_m[c].last)) begin
+            err = ERR_KEY;
+          end else begin
+            keyed = 1;
+          end
+        end
+      endcase
+    end
+
+    if (keyed) begin
+      n = (int'(op.desc.length) + 15) / 16;
+      i = int'(op.desc.offset) / 8;
+      if (mark_m[c][s][d].valid && (f < mark_m[c][s][d].frame
+          || (f == mark_m[c][s][d].frame && i < mark_m[c][s][d].index))) begin
+        err = ERR_REUSE;
+      end else if (i + n >= int'(INDEX_LIMIT)) begin
+        mark_m[c][s][d] = '{valid: 1, frame: f + 1, index: 0};
+      end else begin
+        mark_m[c][s][d] = '{valid: 1, frame: f, index: i + n};
+      end
+    end
+
+    dec.record = op.record;
+    dec.err = err;
+    dec.fcnt = op.fcnt;
+    dec.index0 = CB_INDEX_W'(op.desc.offset / 8);
+    if (err == ERR_NONE) begin
+      dec.action = keyed ? ACT_CRYPT : ACT_CLEAR;
+      dec.key = keyed ? key_m[c][s] : '0;
+    end else if (d == 0 || int'(err) > int'(ERR_REUSE) || us_policy[err]) begin
+      dec.action = ACT_DROP;
+    end else begin
+      dec.action = ACT_CLEAR;
+    end
+    return dec;
+  endfunction
+
+  // MODEL OF ONE COMMAND
+  function automatic lve_cmd_rsp_t model_cmd(lve_cmd_t x);
+    lve_cmd_rsp_t r;
+    int c;
+    int d;
+    bit t;
+    r = '0;
+    c = x.bcast ? BCAST : int'(x.onu);
+    case (x.op)
+      CMD_CLS_INSERT: begin
+        if (table_m.exists(int'(x.port_id))) begin
+          r.result = RES_CLS_DUP;
+        end else begin
+          table_m[int'(x.port_id)] = '{1'b1, x.port_id, x.onu, x.bcast, x.encrypt};
+        end
+      end
+      CMD_CLS_DELETE, CMD_CLS_MODIFY, CMD_CLS_READ: begin
+        if (!table_m.exists(int'(x.port_id))) begin
+          r.result = RES_CLS_MISSING;
+        end else if (x.op == CMD_CLS_DELETE) begin
+          table_m.delete(int'(x.port_id));
+        end else if (x.op == CMD_CLS_MODIFY) begin
+          table_m[int'(x.port_id)] = '{1'b1, x.port_id, x.onu, x.bcast, x.encrypt};
+        end else begin
+          r.entry = table_m[int'(x.port_id)];
+        end
+      end
+      CMD_KEY_LOAD: begin
+        if (zeroizing_m) begin
+          r.result = RES_ZEROIZING;
+          return r;
+        end
+        lazy_take(c);
+        t = x.slot;
+        if (valid_m[c][t] && (t == context_m[c].ds_active || t == context_m[c].us_active)) begin
+          r.result = RES_KEY_IN_USE;
+        end else if (context_m[c].switch_valid && context_m[c].target == t
+                     && !(context_m[c].ds_taken && context_m[c].us_taken)) begin
+          r.result = RES_KEY_PENDING;
+        end else if (grace_open(c) && t != context_m[c].us_active) begin
+          r.result = RES_KEY_GRACE;
+        end else begin
+          key_m[c][t]   = x.key;
+          valid_m[c][t] = 1;
+          fresh_m[c][t] = 1;
+          for (d = 0; d < 2; d++) begin
+            mark_m[c][t][d] = '{default: 0};
+          end
+        end
+      end
+      CMD_ANNOUNCE: begin
+        if (zeroizing_m) begin
+          r.result = RES_ZEROIZING;
+          return r;
+        end
+        lazy_take(c);
+        t = x.slot;
+        if ((count_valid_m[0] && x.frame <= count_m[0])
+            || (count_valid_m[1] && x.frame <= count_m[1])) begin
+          r.result = RES_SW_PAST;
+        end else if (context_m[c].switch_valid
+                     && context_m[c].ds_taken != context_m[c].us_taken) begin
+          r.result = RES_SW_HALF;
+        end else if (grace_open(c)) begin
+          r.result = RES_SW_GRACE;
+        end else if (t == context_m[c].ds_active || t == context_m[c].us_active) begin
+          r.result = RES_SW_ACTIVE;
+        end else if (!valid_m[c][t]) begin
+          r.result = RES_SW_EMPTY;
+        end else if (!fresh_m[c][t]) begin
+          r.result = RES_SW_STALE;
+        end else begin
+          context_m[c].switch_valid = 1;
+          context_m[c].target = t;
+          context_m[c].first = x.frame;
+          context_m[c].last = x.frame + FCNT_W'(x.grace);
+          context_m[c].ds_taken = 0;
+          context_m[c].us_taken = 0;
+        end
+      end
+      CMD_ZEROIZE: begin
+        clear_keys();
+        zeroizing_m = 1;
+      end
+      default: r.result = RES_BAD_ARG;
+    endcase
+    return r;
+  endfunction
+
+  // SCOREBOARD
+  typedef struct {
+    lve_op_t op;
+    longint unsigned pushed;
+    int want_err;
+    int want_action;
+  } sent_t;
+
+  typedef struct {
+    lve_decision_t dec;
+    longint unsigned pushed;
+    bit is_frag;
+  } expect_t;
+
+  int ds_want_err;
+  int ds_want_action;
+  int us_want_err;
+  int us_want_action;
+  sent_t in_queue[2][$];
+  expect_t dec_queue[2][$];
+  lve_cmd_rsp_t rsp_queue[$];
+  lve_cmd_t cmd_now;
+  int want_result;
+  int decisions_seen;
+
+  function automatic string dir_name(int d);
+    return d == 0 ? "DS" : "US";
+  endfunction
+
+  task automatic compare_decision(int d, lve_decision_t got);
+    expect_t want;
+    string   tag;
+    if (dec_queue[d].size() == 0) begin
+      check(0, $sformatf("%s decision with none expected", dir_name(d)));
+      return;
+    end
+    want = dec_queue[d].pop_front();
+    decisions_seen++;
+    tag = $sformatf("%s record %0d", dir_name(d), want.dec.record);
+    check(got.record == want.dec.record, {tag, ": record"});
+    check(got.action == want.dec.action, $sformatf(
+          "%s: action %0d, model %0d", tag, got.action, want.dec.action));
+    check(got.err == want.dec.err, $sformatf("%s: class %0d, model %0d", tag, got.err, want.dec.err
+          ));
+    check(got.desc == want.dec.desc, $sformatf(
+          "%s: descriptor %h, model %h", tag, got.desc, want.dec.desc));
+    check(got.fcnt == want.dec.fcnt && got.index0 == want.dec.index0, {tag, ": counter"});
+    if (want.dec.action == ACT_CRYPT) begin
+      check(got.key == want.dec.key, {tag, ": key"});
+    end
+    check(cycle - want.pushed <= MAX_DECISION_DELAY, $sformatf(
+          "%s: decision %0d cycles after the push", tag, cycle - want.pushed));
+  endtask
+
+  // Ops and commands are modelled in the order they leave the merge, which
+  // the pops and cmd_ready show.
+  always @(posedge clk) begin
+    sent_t s;
+    lve_decision_t dec;
+    lve_cmd_rsp_t r;
+    if (rst_n) begin
+      for (int d = 0; d < 2; d++) begin
+        if (d == 0 ? ds_op_pop : us_op_pop) begin
+          s   = in_queue[d].pop_front();
+          dec = model_op(d, s.op);
+          if (s.op.kind == OP_FRAG) begin
+            dec_queue[d].push_back('{dec, s.pushed, 1});
+            if (s.want_err != ANY) begin
+              check(int'(dec.err) == s.want_err, $sformatf(
+                    "%s record %0d: model class %0d, scenario %0d",
+                    dir_name(
+                        d
+                    ),
+                    s.op.record,
+                    dec.err,
+                    s.want_err
+                    ));
+            end
+            if (s.want_action != ANY) begin
+              check(int'(dec.action) == s.want_action, $sformatf(
+                    "%s record %0d: model action %0d, scenario %0d",
+                    dir_name(
+                        d
+                    ),
+                    s.op.record,
+                    dec.action,
+                    s.want_action
+                    ));
+            end
+          end
+        end
+      end
+      if (ds_op_valid) begin
+        in_queue[0].push_back('{ds_op, cycle, ds_want_err, ds_want_action});
+      end
+      if (us_op_valid) begin
+        in_queue[1].push_back('{us_op, cycle, us_want_err, us_want_action});
+      end
+      if (cmd_valid && cmd_ready) begin
+        r = model_cmd(cmd);
+        rsp_queue.push_back(r);
+        if (want_result != ANY) begin
+          check(int'(r.result) == want_result, $sformatf(
+                "command %0d: model result %0d, scenario %0d", cmd.op, r.result, want_result));
+        end
+      end
+      if (ds_dec_valid) begin
+        compare_decision(0, ds_dec);
+      end
+      if (us_dec_valid) begin
+        compare_decision(1, us_dec);
+      end
+      if (rsp_valid) begin
+        if (rsp_queue.size() == 0) begin
+          check(0, "response with none expected");
+        end else begin
+          r = rsp_queue.pop_front();
+          check(rsp.result == r.result, $sformatf("response %0d, model %0d", rsp.result, r.result));
+          if (r.result == RES_OK && cmd_now.op == CMD_CLS_READ) begin
+            check(rsp.entry == r.entry, "read entry");
+          end
+          if (cmd_now.op == CMD_ZEROIZE) begin
+            zeroizing_m = 0;
+          end
+        end
+      end
+    end
+  end
+
+  // OP DRIVERS
+  // Each lane starts at most one op every two cycles and never has more ops
+  // queued than the pipeline gave credits for. US follows the line, which
+  // carries a word every 3.41 cycles, so a fragment (header and one word)
+  // takes 7 cycles and a mark 4.
+  localparam int unsigned US_FRAG_GAP = 7;
+  localparam int unsigned US_MARK_GAP = 4;
+
+  typedef struct {
+    lve_op_t op;
+    int want_err;
+    int want_action;
+  } plan_t;
+
+  plan_t plan[2][$];
+  int credits[2];
+  logic [REC_W-1:0] record_next[2];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      credits[0] <= CFG.op_queue_depth;
+      credits[1] <= CFG.op_queue_depth;
+    end else begin
+      credits[0] <= credits[0] + int'(ds_op_pop) - int'(ds_op_valid);
+      credits[1] <= credits[1] + int'(us_op_pop) - int'(us_op_valid);
+    end
+  end
+
+  initial begin
+    plan_t p;
+    ds_op_valid = 1'b0;
+    ds_op = '0;
+    ds_want_err = ANY;
+    ds_want_action = ANY;
+    forever begin
+      @(negedge clk);
+      ds_op_valid = 1'b0;
+      if (plan[0].size() != 0 && credits[0] > 0) begin
+        p = plan[0].pop_front();
+        ds_op = p.op;
+        ds_want_err = p.want_err;
+        ds_want_action = p.want_action;
+        ds_op_valid = 1'b1;
+        @(negedge clk);
+        ds_op_valid = 1'b0;
+      end
+    end
+  end
+
+  initial begin
+    plan_t p;
+    us_op_valid = 1'b0;
+    us_op = '0;
+    us_want_err = ANY;
+    us_want_action = ANY;
+    forever begin
+      @(negedge clk);
+      us_op_valid = 1'b0;
+      if (plan[1].size() != 0 && credits[1] > 0) begin
+        p = plan[1].pop_front();
+        us_op = p.op;
+        us_want_err = p.want_err;
+        us_want_action = p.want_action;
+        us_op_valid = 1'b1;
+        @(negedge clk);
+        us_op_valid = 1'b0;
+        repeat ((p.op.kind == OP_FRAG) ? US_FRAG_GAP - 2 : US_MARK_GAP - 2) @(negedge clk);
+      end
+    end
+  end
+
+  // STIMULUS HELPERS
+  function automatic void mark(int d, longint unsigned fcnt, bit confirmed = 1);
+    plan_t p;
+    p.op = '0;
+    p.op.kind = OP_FRAME;
+    p.op.fcnt = FCNT_W'(fcnt);
+    p.op.confirmed = confirmed;
+    p.want_err = ANY;
+    p.want_action = ANY;
+    plan[d].push_back(p);
+  endfunction
+
+  function automatic void frag(int d, int port_id, longint unsigned fcnt, int offset, int length,
+                               int key_index = 0, int onu = 0, lve_err_e intake_err = ERR_NONE,
+                               int want_err = ANY, int want_action = ANY);
+    plan_t p;
+    p.op = '0;
+    p.op.kind = OP_FRAG;
+    p.op.record = record_next[d];
+    record_next[d] = record_next[d] + 1'b1;
+    p.op.desc.port_id = PORT_ID_W'(port_id);
+    p.op.desc.length = LEN_W'(length);
+    p.op.desc.offset = OFFSET_W'(offset);
+    p.op.desc.key_index = 2'(key_index);
+    p.op.desc.fcnt_low = FCNT_LOW_W'(fcnt);
+    p.op.fcnt = FCNT_W'(fcnt);
+    p.op.confirmed = (intake_err != ERR_FRAME);
+    p.op.burst_valid = (d == 1 && intake_err != ERR_BURST);
+    p.op.burst_onu = ONU_W'(onu);
+    p.op.err = intake_err;
+    p.want_err = want_err;
+    p.want_action = want_action;
+    plan[d].push_back(p);
+  endfunction
+
+  task automatic drain();
+    do begin
+      @(posedge clk);
+    end while (plan[0].size() != 0 || plan[1].size() != 0 || in_queue[0].size() != 0 ||
+               in_queue[1].size() != 0 || dec_queue[0].size() != 0 || dec_queue[1].size() != 0);
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic command(lve_cmd_op_e op, int want, int onu = 0, bit bcast = 0, bit slot = 0,
+                         longint unsigned frame = 0, int grace = 1, int port_id = 0,
+                         bit encrypt = 1, logic [KEY_W-1:0] key = '0);
+    int waited;
+    @(negedge clk);
+    cmd = '0;
+    cmd.op = op;
+    cmd.onu = ONU_W'(onu);
+    cmd.bcast = bcast;
+    cmd.slot = slot;
+    cmd.frame = FCNT_W'(frame);
+    cmd.grace = GRACE_W'(grace);
+    cmd.port_id = PORT_ID_W'(port_id);
+    cmd.encrypt = encrypt;
+    cmd.key = key;
+    cmd_now = cmd;
+    want_result = want;
+    cmd_valid = 1'b1;
+    do begin
+      @(posedge clk);
+    end while (!cmd_ready);
+    @(negedge clk);
+    cmd_valid = 1'b0;
+    waited = 0;
+    while (!rsp_valid) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 1000) begin
+        check(0, "no response");
+        break;
+      end
+    end
+    @(negedge clk);
+  endtask
+
+  function automatic logic [KEY_W-1:0] key_of(int onu, int slot, int generation = 0);
+    return {32'(onu), 32'(slot), 32'(generation), 32'h4b455953};
+  endfunction
+
+  task automatic load(int onu, bit slot, int want = RES_OK, bit bcast = 0, int generation = 0);
+    command(CMD_KEY_LOAD, want, onu, bcast, slot, 0, 1, 0, 1, key_of(
+            bcast ? 999 : onu, slot, generation));
+  endtask
+
+  task automatic announce(int onu, bit slot, longint unsigned frame, int grace, int want,
+                          bit bcast = 0);
+    command(CMD_ANNOUNCE, want, onu, bcast, slot, frame, grace);
+  endtask
+
+  task automatic insert(int port_id, int onu, bit bcast, bit encrypt, int want = RES_OK);
+    command(CMD_CLS_INSERT, want, onu, bcast, 0, 0, 1, port_id, encrypt);
+  endtask
+
+  task automatic frames(longint unsigned fcnt);
+    mark(0, fcnt);
+    mark(1, fcnt);
+  endtask
+
+  // SCENARIOS
+  localparam int PID_ONU1 = 'h1001;
+  localparam int PID_ONU2 = 'h1002;
+  localparam int PID_CLEAR = 'h1003;
+  localparam int PID_ONU4 = 'h1004;
+  localparam int PID_BCAST = 'h0fff;
+  localparam int PID_ONU5 = 'h1005;
+  localparam int PID_ONU6 = 'h1006;
+  localparam int PID_ONU7 = 'h1007;
+  localparam int PID_ONU8 = 'h1008;
+  localparam int PID_ONU9 = 'h1009;
+  localparam int PID_ONU10 = 'h100a;
+  localparam int PID_UNKNOWN = 'h2222;
+
+  task automatic provision();
+    insert(PID_ONU1, 1, 0, 1);
+    insert(PID_ONU2, 2, 0, 1);
+    insert(PID_CLEAR, 3, 0, 0);
+    insert(PID_ONU4, 4, 0, 1);
+    insert(PID_BCAST, 0, 1, 1);
+    insert(PID_ONU5, 5, 0, 1);
+    insert(PID_ONU6, 6, 0, 1);
+    insert(PID_ONU7, 7, 0, 1);
+    insert(PID_ONU8, 8, 0, 1);
+    insert(PID_ONU9, 9, 0, 1);
+    insert(PID_ONU10, 10, 0, 1);
+    insert(PID_ONU1, 9, 0, 1, RES_CLS_DUP);
+    command(CMD_CLS_READ, RES_OK, 0, 0, 0, 0, 1, PID_ONU2);
+    command(CMD_CLS_DELETE, RES_CLS_MISSING, 0, 0, 0, 0, 1, PID_UNKNOWN);
+    command(CMD_CLS_MODIFY, RES_OK, 6, 0, 0, 0, 1, PID_ONU6, 0);
+    command(CMD_CLS_MODIFY, RES_OK, 6, 0, 0, 0, 1, PID_ONU6, 1);
+    load(1, 0);
+    load(2, 0);
+    load(4, 0);
+    load(5, 0);
+    load(6, 0);
+    load(0, 0, RES_OK, 1);
+  endtask
+
+  task automatic basic_fragments();
+    frames(100);
+    frag(0, PID_ONU1, 100, 0, 100, 0, 0, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frag(1, PID_ONU1, 100, 0, 100, 1, 1, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frag(0, PID_CLEAR, 100, 0, 64, 0, 0, ERR_NONE, ERR_NONE, ACT_CLEAR);
+    frag(1, PID_CLEAR, 100, 0, 64, 0, 3, ERR_NONE, ERR_NONE, ACT_CLEAR);
+    frag(0, PID_UNKNOWN, 100, 200, 8, 0, 0, ERR_NONE, ERR_PORT_ID, ACT_DROP);
+    frag(1, PID_UNKNOWN, 100, 200, 8, 1, 1, ERR_NONE, ERR_PORT_ID, ACT_CLEAR);
+    frag(1, PID_ONU2, 100, 0, 48, 1, 1, ERR_NONE, ERR_BURST, ACT_DROP);
+    frag(1, PID_BCAST, 100, 64, 48, 1, 0, ERR_NONE, ERR_BURST, ACT_DROP);
+    frag(1, PID_ONU2, 100, 0, 48, 0, 2, ERR_NONE, ERR_KEY, ACT_CLEAR);
+    frag(1, PID_ONU2, 100, 0, 48, 3, 2, ERR_NONE, ERR_KEY, ACT_CLEAR);
+    frag(1, PID_ONU2, 100, 0, 48, 2, 2, ERR_NONE, ERR_KEY, ACT_CLEAR);
+    frag(0, PID_ONU2, 100, 0, 16, 0, 0, ERR_HEADER, ERR_HEADER, ACT_DROP);
+    frag(1, PID_ONU2, 100, 0, 16, 1, 2, ERR_DESC, ERR_DESC, ACT_CLEAR);
+    frag(1, PID_ONU2, 100, 8, 16, 1, 2, ERR_FRAME, ERR_FRAME, ACT_DROP);
+    frag(0, PID_BCAST, 100, 0, 400, 0, 0, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frag(0, PID_ONU2, 100, 0, 16, 0, 0, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frag(1, PID_ONU2, 100, 16, 32, 1, 2, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    drain();
+  endtask
+
+  task automatic reuse_and_carry();
+    // A repeated frame reuses counter blocks.
+    frag(0, PID_ONU1, 100, 0, 100, 0, 0, ERR_NONE, ERR_REUSE, ACT_DROP);
+    frag(1, PID_ONU1, 100, 48, 16, 1, 1, ERR_NONE, ERR_REUSE, ACT_CLEAR);
+    frag(0, PID_ONU1, 100, 112, 16, 0, 0, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frag(0, PID_ONU1, 100, 104, 16, 0, 0, ERR_NONE, ERR_REUSE, ACT_DROP);
+    // Index 32764 plus 7 blocks passes 2^15 and moves the mark to (f + 1, 0).
+    frag(1, PID_ONU1, 100, 262112, 100, 1, 1, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frag(1, PID_ONU1, 100, 262136, 8, 1, 1, ERR_NONE, ERR_REUSE, ACT_CLEAR);
+    mark(1, 101);
+    frag(1, PID_ONU1, 101, 0, 8, 1, 1, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frag(0, PID_ONU1, 99, 0, 8, 0, 0, ERR_NONE, ERR_REUSE, ACT_DROP);
+    mark(0, 101);
+    drain();
+  endtask
+
+  task automatic switch_and_grace();
+    load(1, 1);
+    announce(1, 1, 101, 2, RES_SW_PAST);
+    announce(1, 1, 105, 10, RES_OK);
+    load(1, 1, RES_KEY_PENDING);
+    frames(102);
+    frag(0, PID_ONU1, 102, 0, 32, 0, 0, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frag(1, PID_ONU1, 102, 0, 32, 2, 1, ERR_NONE, ERR_KEY, ACT_CLEAR);
+    frag(1, PID_ONU1, 102, 8, 32, 1, 1, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frames(105);
+    // Both directions take at their first fragment of frame F.
+    frag(0, PID_ONU1, 105, 0, 32, 0, 0, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frag(0, PID_ONU1, 105, 16, 32, 0, 0, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frag(1, PID_ONU1, 105, 0, 32, 2, 1, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frag(1, PID_ONU1, 105, 8, 32, 1, 1, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    drain();
+    load(1, 1, RES_KEY_IN_USE);
+    load(1, 0, RES_KEY_GRACE);
+    announce(1, 0, 300, 1, RES_SW_GRACE);
+    frames(106);
+    frag(1, PID_ONU1, 106, 0, 16, 1, 1, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    // A restart to a lower count closes the window, so the old slot can load.
+    mark(1, 50);
+    frag(1, PID_ONU1, 50, 0, 16, 1, 1, ERR_NONE, ERR_KEY, ACT_CLEAR);
+    frag(1, PID_ONU1, 50, 0, 16, 2, 1, ERR_NONE, ERR_REUSE, ACT_CLEAR);
+    drain();
+    load(1, 0, RES_OK, 0, 1);
+    frames(116);
+    frag(0, PID_ONU1, 116, 0, 16, 0, 0, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frag(1, PID_ONU1, 116, 0, 16, 2, 1, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    drain();
+  endtask
+
+  task automatic refusals();
+    // half: DS has taken, US has not reached F
+    load(2, 1);
+    announce(2, 1, 120, 1, RES_OK);
+    mark(0, 120);
+    frag(0, PID_ONU2, 120, 0, 16, 0, 0, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    drain();
+    announce(2, 0, 130, 1, RES_SW_HALF);
+    // grace, then stale once the window has closed
+    mark(1, 120);
+    drain();
+    announce(2, 0, 130, 1, RES_SW_GRACE);
+    mark(1, 122);
+    drain();
+    announce(2, 0, 130, 1, RES_SW_STALE);
+    announce(2, 1, 130, 1, RES_SW_ACTIVE);
+    announce(4, 1, 130, 1, RES_SW_EMPTY);
+    // pending and a replaced announcement
+    load(4, 1);
+    announce(4, 1, 500, 1, RES_OK);
+    load(4, 1, RES_KEY_PENDING);
+    announce(4, 1, 140, 1, RES_OK);
+    load(4, 0, RES_KEY_IN_USE);
+  endtask
+
+  task automatic broadcast_lazy_take();
+    // DS takes the broadcast switch by a fragment, US only by its count.
+    load(0, 1, RES_OK, 1);
+    announce(0, 1, 150, 2, RES_OK, 1);
+    frames(150);
+    frag(0, PID_BCAST, 150, 0, 64, 0, 0, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    drain();
+    announce(0, 0, 160, 1, RES_SW_GRACE, 1);
+    frames(153);
+    drain();
+    announce(0, 0, 160, 1, RES_SW_STALE, 1);
+    load(0, 0, RES_OK, 1, 1);
+    announce(0, 0, 160, 1, RES_OK, 1);
+    frames(160);
+    frag(0, PID_BCAST, 160, 0, 64, 0, 0, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    drain();
+    // The key load takes the US side by its count, which opens the window.
+    load(0, 1, RES_KEY_GRACE, 1, 2);
+  endtask
+
+  task automatic zeroize();
+    frames(170);
+    drain();
+    fork
+      command(CMD_ZEROIZE, RES_OK);
+      begin
+        repeat (20) @(negedge clk);
+        frag(0, PID_ONU1, 170, 0, 16, 0, 0, ERR_NONE, ERR_KEY, ACT_DROP);
+        frag(1, PID_CLEAR, 170, 0, 16, 0, 3, ERR_NONE, ERR_NONE, ACT_CLEAR);
+        frag(1, PID_ONU1, 170, 0, 16, 2, 1, ERR_NONE, ERR_KEY, ACT_CLEAR);
+        frag(0, PID_CLEAR, 170, 0, 16, 0, 0, ERR_NONE, ERR_NONE, ACT_CLEAR);
+      end
+    join
+    drain();
+    frag(0, PID_ONU1, 170, 0, 16, 0, 0, ERR_NONE, ERR_KEY, ACT_DROP);
+    drain();
+    load(1, 0, RES_OK, 0, 3);
+    load(1, 1, RES_OK, 0, 3);
+    frag(0, PID_ONU1, 170, 0, 16, 0, 0, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frag(1, PID_ONU1, 170, 0, 16, 1, 1, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frag(1, PID_ONU1, 170, 0, 16, 2, 1, ERR_NONE, ERR_KEY, ACT_CLEAR);
+    drain();
+  endtask
+
+  // Back-to-back traffic on a few contexts checks forwarding between ops.
+  task automatic random_traffic(int ops);
+    int onus[4] = '{1, 2, 4, 5};
+    int pids[4] = '{PID_ONU1, PID_ONU2, PID_ONU4, PID_ONU5};
+    longint unsigned frame[2];
+    int offset[2][4];
+    int pick;
+    int d;
+    frame[0] = 220;
+    frame[1] = 220;
+    frames(220);
+    for (int k = 0; k < ops; k++) begin
+      d = $urandom_range(1);
+      pick = $urandom_range(3);
+      if ($urandom_range(19) == 0) begin
+        frame[d]++;
+        mark(d, frame[d]);
+        for (int j = 0; j < 4; j++) offset[d][j] = 0;
+      end else begin
+        if ($urandom_range(5) == 0) begin
+          offset[d][pick] = $urandom_range(64) * 8;
+        end
+        frag(d, pids[pick], frame[d], offset[d][pick], $urandom_range(80, 1),
+             (d == 1) ? $urandom_range(2, 1) : 0, onus[pick]);
+        offset[d][pick] += 8 * $urandom_range(12);
+      end
+      if ($urandom_range(49) == 0) begin
+        drain();
+        if ($urandom_range(1) == 0) begin
+          load(onus[pick], 1'($urandom_range(1)), ANY, 0, k);
+        end else begin
+          announce(onus[pick], 1'($urandom_range(1)), frame[0] + $urandom_range(4), $urandom_range(3
+                   ), ANY);
+        end
+      end
+    end
+    drain();
+  endtask
+
+  // A context that sends no fragment in a direction takes by its count.
+  task automatic dark_contexts();
+    load(5, 0, RES_OK, 0, 1);
+    load(6, 0, RES_OK, 0, 1);
+    load(5, 1, RES_OK, 0, 1);
+    announce(5, 1, 200, 1, RES_OK);
+    load(6, 1, RES_OK, 0, 1);
+    announce(6, 1, 200, 1, RES_OK);
+    frames(200);
+    frag(1, PID_ONU6, 200, 0, 16, 2, 6, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frames(202);
+    drain();
+    announce(5, 0, 210, 1, RES_SW_STALE);
+    announce(6, 0, 210, 1, RES_SW_STALE);
+    load(5, 0, RES_OK, 0, 2);
+    load(6, 0, RES_OK, 0, 2);
+    frames(203);
+    frag(0, PID_ONU5, 203, 0, 16, 0, 0, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frag(0, PID_ONU6, 203, 0, 16, 0, 0, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    drain();
+  endtask
+
+  // Takes of both directions one or two cycles apart must both stick. Each
+  // context then restarts below F, where only the kept takes free slot A.
+  task automatic forwarding_hazards();
+    int pids[3] = '{PID_ONU7, PID_ONU8, PID_ONU9};
+    int gaps[3] = '{0, 1, 2};
+    for (int j = 0; j < 3; j++) begin
+      load(7 + j, 0, RES_OK, 0, 4);
+      load(7 + j, 1, RES_OK, 0, 4);
+      announce(7 + j, 1, 205, 0, RES_OK);
+    end
+    frames(205);
+    drain();
+    for (int j = 0; j < 3; j++) begin
+      frag(0, pids[j], 205, 0, 16, 0, 0, ERR_NONE, ERR_NONE, ACT_CRYPT);
+      repeat (gaps[j]) @(negedge clk);
+      frag(1, pids[j], 205, 0, 16, 2, 7 + j, ERR_NONE, ERR_NONE, ACT_CRYPT);
+      drain();
+    end
+    frames(190);
+    drain();
+    for (int j = 0; j < 3; j++) begin
+      load(7 + j, 0, RES_OK, 0, 5);
+    end
+  endtask
+
+  // Commands land between back-to-back ops of the same contexts, so takes,
+  // announcements, key loads and marks meet in the pipeline.
+  task automatic busy_commands(int ops);
+    int pids[2] = '{PID_ONU5, PID_ONU6};
+    int onus[2] = '{5, 6};
+    longint unsigned frame = 400;
+    int offset[2][2];
+    bit done = 0;
+    int pick;
+    frames(frame);
+    fork
+      begin
+        for (int k = 0; k < ops; k++) begin
+          while (plan[0].size() > 2 || plan[1].size() > 2) begin
+            @(negedge clk);
+          end
+          if ($urandom_range(9) == 0) begin
+            frame++;
+            frames(frame);
+            offset = '{default: 0};
+          end
+          for (int d = 0; d < 2; d++) begin
+            pick = $urandom_range(1);
+            frag(d, pids[pick], frame, offset[d][pick], $urandom_range(48, 1),
+                 (d == 1) ? $urandom_range(2, 1) : 0, onus[pick]);
+            if ($urandom_range(3) != 0) begin
+              offset[d][pick] += 8 * $urandom_range(8);
+            end
+          end
+        end
+        done = 1;
+      end
+      begin
+        while (!done) begin
+          pick = $urandom_range(1);
+          if ($urandom_range(2) == 0) begin
+            load(onus[pick], 1'($urandom_range(1)), ANY, 0, $urandom_range(1000));
+          end else begin
+            announce(onus[pick], 1'($urandom_range(1)), frame + $urandom_range(2, 1),
+                     $urandom_range(2), ANY);
+          end
+          repeat ($urandom_range(6)) @(negedge clk);
+        end
+      end
+    join
+    drain();
+  endtask
+
+  // Commands arrive while both lanes are full, so they wait in the merge.
+  task automatic commands_under_load();
+    load(10, 0, RES_OK, 0, 6);
+    frames(1000);
+    for (int k = 0; k < 40; k++) begin
+      frag(0, PID_CLEAR, 1000, 8 * k, 8, 0, 0);
+      frag(1, PID_CLEAR, 1000, 8 * k, 8, 0, 3);
+    end
+    // Repeated fragments of one slot follow each other once the queues
+    // have backed up, and the second of each pair reuses the first's blocks.
+    for (int k = 0; k < 8; k++) begin
+      frag(0, PID_ONU10, 1000, 16 * k, 16, 0, 0, ERR_NONE, ERR_NONE, ACT_CRYPT);
+      frag(0, PID_ONU10, 1000, 16 * k, 16, 0, 0, ERR_NONE, ERR_REUSE, ACT_DROP);
+      frag(1, PID_ONU10, 1000, 16 * k, 16, 1, 10, ERR_NONE, ERR_NONE, ACT_CRYPT);
+      frag(1, PID_ONU10, 1000, 16 * k, 16, 1, 10, ERR_NONE, ERR_REUSE, ACT_CLEAR);
+    end
+    repeat (4) @(negedge clk);
+    command(CMD_CLS_READ, RES_OK, 0, 0, 0, 0, 1, PID_ONU1);
+    load(5, 1, ANY, 0, 7);
+    drain();
+  endtask
+
+  // MAIN
+  initial begin
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    decisions_seen = 0;
+    record_next[0] = '0;
+    record_next[1] = '0;
+    cmd_valid = 1'b0;
+    cmd = '0;
+    want_result = ANY;
+    zeroizing_m = 0;
+    count_valid_m = '{0, 0};
+    clear_keys();
+    us_policy = '0;
+    us_policy[ERR_BURST] = 1'b1;
+    us_policy[ERR_FRAME] = 1'b1;
+    us_policy[ERR_REUSE] = 1'b0;
+    @(posedge rst_n);
+    begin
+      automatic int waited = 0;
+      while (!init_done && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(init_done, "initialization did not finish");
+      check(waited >= 256, "initialization ended before the sweep");
+    end
+    provision();
+    basic_fragments();
+    reuse_and_carry();
+    switch_and_grace();
+    refusals();
+    broadcast_lazy_take();
+    zeroize();
+    dark_contexts();
+    forwarding_hazards();
+    random_traffic(1500);
+    busy_commands(3000);
+    commands_under_load();
+    drain();
+    check(rsp_queue.size() == 0, "responses missing");
+    check(decisions_seen > 1000, $sformatf("only %0d decisions", decisions_seen));
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "port control test failed");
+    end
+    $finish;
+  end
+
+  initial begin
+    #(PERIOD * 200000);
+    $fatal(1, "time-out");
+  end
+
+endmodule

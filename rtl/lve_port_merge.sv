@@ -1,0 +1,129 @@
+// Op queues of one port and the merge that feeds its control pipeline one op or command a cycle.
+module lve_port_merge #(
+    parameter lve_pkg::lve_cfg_t CFG = lve_pkg::LVE_CFG_DEFAULT
+) (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic                 ds_op_valid_i,
+    input  lve_pkg::lve_op_t     ds_op_i,
+    output logic                 ds_op_pop_o,
+    input  logic                 us_op_valid_i,
+    input  lve_pkg::lve_op_t     us_op_i,
+    output logic                 us_op_pop_o,
+    input  logic                 cmd_valid_i,
+    input  lve_pkg::lve_cmd_op_e cmd_op_i,
+    output logic                 cmd_ready_o,
+    input  logic                 open_i,         // pipeline takes an entry this cycle
+    input  logic                 cmd_open_i,     // a command may enter
+    output logic                 out_valid_o,
+    output logic                 out_cmd_o,
+    output lve_pkg::lve_dir_e    out_dir_o,
+    output lve_pkg::lve_op_t     out_op_o
+);
+
+  import lve_pkg::*;
+
+  localparam int unsigned CMD_WAIT = 8;
+  localparam int unsigned WAIT_W = $clog2(CMD_WAIT + 1);
+  localparam int unsigned COUNT_W = $clog2(CFG.op_queue_depth + 1);
+
+  // OP QUEUES
+  logic ds_full;
+  logic ds_empty;
+  logic us_full;
+  logic us_empty;
+  lve_op_t ds_head;
+  lve_op_t us_head;
+  logic [COUNT_W-1:0] ds_count;
+  logic [COUNT_W-1:0] us_count;
+
+  lve_fifo #(
+      .T    (lve_op_t),
+      .DEPTH(CFG.op_queue_depth)
+  ) u_ds_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (ds_op_valid_i),
+      .data_i (ds_op_i),
+      .full_o (ds_full),
+      .pop_i  (ds_op_pop_o),
+      .data_o (ds_head),
+      .empty_o(ds_empty),
+      .count_o(ds_count)
+  );
+
+  lve_fifo #(
+      .T    (lve_op_t),
+      .DEPTH(CFG.op_queue_depth)
+  ) u_us_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (us_op_valid_i),
+      .data_i (us_op_i),
+      .full_o (us_full),
+      .pop_i  (us_op_pop_o),
+      .data_o (us_head),
+      .empty_o(us_empty),
+      .count_o(us_count)
+  );
+
+  // COMMAND AGE AND KEY LOAD BUBBLE
+  // A key load writes the key RAM one stage after the ops read it, so the
+  // slot behind it is left empty.
+  logic [WAIT_W-1:0] wait_q;
+  logic bubble_q;
+  logic urgent;
+  logic open;
+
+  assign urgent = (wait_q == WAIT_W'(CMD_WAIT));
+  assign open   = open_i && !bubble_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q   <= '0;
+      bubble_q <= 1'b0;
+    end else begin
+      bubble_q <= cmd_ready_o && (cmd_op_i == CMD_KEY_LOAD);
+      if (!cmd_valid_i || cmd_ready_o) begin
+        wait_q <= '0;
+      end else if (!urgent) begin
+        wait_q <= wait_q + 1'b1;
+      end
+    end
+  end
+
+  // ARBITRATION
+  assign cmd_ready_o = open && cmd_open_i && cmd_valid_i && (urgent || (us_empty && ds_empty));
+  assign us_op_pop_o = open && !us_empty && !cmd_ready_o;
+  assign ds_op_pop_o = open && us_empty && !ds_empty && !cmd_ready_o;
+
+  assign out_valid_o = cmd_ready_o || us_op_pop_o || ds_op_pop_o;
+  assign out_cmd_o   = cmd_ready_o;
+  assign out_dir_o   = us_op_pop_o ? DIR_US : DIR_DS;
+  assign out_op_o    = us_op_pop_o ? us_head : ds_head;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  ds_no_overflow_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ds_op_valid_i |-> !ds_full);
+
+  us_no_overflow_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) us_op_valid_i |-> !us_full);
+
+  one_winner_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {cmd_ready_o, us_op_pop_o, ds_op_pop_o}
+  ));
+
+  command_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(
+      cmd_op_i
+  ));
+
+  queues_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(ds_count) <= CFG.op_queue_depth && 32'(us_count) <= CFG.op_queue_depth);
+`endif
+
+endmodule
