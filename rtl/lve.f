@@ -1,0 +1,17 @@
+lve_pkg.sv
+lve_aes_pipe.sv
+lve_aes_round.sv
+lve_aes_sbox.sv
+lve_fifo.sv
+lve_frame_tracker.sv
+lve_intake.sv
+lve_intake_credit.sv
+lve_key_store.sv
+lve_pid_classifier.sv
+lve_port_ctrl.sv
+lve_port_merge.sv
+lve_ram_1r1w.sv
+lve_ram_1rw.sv
+lve_reset_sync.sv
+lve_reuse_guard.sv
+lve_switch_sched.sv

@@ -1,0 +1,521 @@
+// Fragment intake of one port-direction: parsing, checks, length rule and credits.
+module lve_intake
+  import lve_pkg::*;
+#(
+    parameter lve_cfg_t CFG = LVE_CFG_DEFAULT,
+    parameter lve_dir_e DIR = DIR_DS
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           s_tvalid_i,
+    output logic                           s_tready_o,
+    input  logic         [     DATA_W-1:0] s_tdata_i,
+    input  logic         [     KEEP_W-1:0] s_tkeep_i,
+    input  logic                           s_tlast_i,
+    input  lve_tuser_t                     s_tuser_i,
+    input  logic                           ready_i,
+    input  logic         [FRAME_LEN_W-1:0] frame_len_i,
+    input  logic         [    STAMP_W-1:0] stamp_i,
+    output logic                           op_valid_o,
+    output lve_op_t                        op_o,
+    input  logic                           op_pop_i,
+    output logic                           beat_valid_o,
+    output lve_beat_t                      beat_o,
+    output logic                           tick_valid_o,
+    output lve_tick_t                      tick_o,
+    input  logic                           fifo_pop_i,
+    input  logic                           record_free_i,
+    input  logic                           dec_pop_i,
+    input  logic                           ring_cancel_i,
+    input  logic                           ring_free_i,
+    input  logic                           backlog_ok_i,
+    output logic                           stat_valid_o,
+    output lve_stat_ev_t                   stat_o
+);
+
+  localparam bit US = (DIR == DIR_US);
+  localparam int unsigned FIFO_DEPTH = US ? CFG.us_fifo_depth : CFG.ds_fifo_depth;
+  localparam int unsigned FIFO_RESERVE = US ? 1 : 0;
+  localparam int unsigned RECORDS = US ? CFG.us_records : CFG.ds_records;
+  localparam int unsigned DECISIONS = US ? CFG.us_decisions : CFG.ds_decisions;
+  localparam int unsigned RING_DEPTH = US ? CFG.us_ring_depth : CFG.ds_ring_depth;
+  localparam int unsigned INDEX_W = BLOCKS_W + 1;
+  localparam int unsigned LANE_W = $clog2(KEEP_W);
+  localparam logic [REC_W-1:0] LAST_RECORD = REC_W'(RECORDS - 1);
+  localparam logic [LEN_W-1:0] ONE_BEAT_BYTES = LEN_W'(KEEP_W);
+
+  // PACKET STATE
+  logic                           in_packet_q;  // the next beat continues a packet
+  logic                           drop_q;  // the rest of the packet is dropped
+  lve_err_e                       drop_class_q;
+  logic                           as_received_q;  // header or descriptor error, no length rule
+  logic         [    INDEX_W-1:0] index_q;  // beat index of the next beat
+  logic         [    INDEX_W-1:0] last_index_q;
+  logic         [     LANE_W-1:0] tail_bytes_q;  // length modulo 8
+  logic         [      REC_W-1:0] record_q;
+  logic         [      REC_W-1:0] next_record_q;
+
+  logic                           in_packet_d;
+  logic                           drop_d;
+  lve_err_e                       drop_class_d;
+
+  // CHECK STAGE
+  logic                           s1_beat_valid_q;
+  lve_beat_t                      s1_beat_q;
+  logic                           s1_op_valid_q;
+  lve_op_kind_e                   s1_kind_q;
+  logic         [      REC_W-1:0] s1_record_q;
+  lve_tuser_t                     s1_tuser_q;
+  lve_err_e                       s1_err_q;
+  logic         [FRAME_LEN_W-1:0] s1_frag_end_q;
+
+  // OUTPUT STAGE
+  logic                           beat_valid_q;
+  lve_beat_t                      beat_q;
+  logic                           op_valid_q;
+  lve_op_t                        op_q;
+  logic                           tick_valid_q;
+  lve_tick_t                      tick_q;
+  logic                           stat_valid_q;
+  lve_stat_ev_t                   stat_q;
+
+  // CREDITS
+  logic                           fifo_room;
+  logic                           record_room;
+  logic                           op_room;
+  logic                           dec_room;
+  logic                           ring_room;
+  logic                           take_fifo;
+  logic                           take_record;
+  logic                           take_op;
+  logic                           take_dec;
+  logic                           take_ring;
+
+  // INPUT STAGE
+  logic                           accept;
+  logic                           start;
+  logic                           is_mark;
+  logic         [FRAME_LEN_W-1:0] frame_len;
+  logic         [FRAME_LEN_W-1:0] prev_end;
+  logic         [FRAME_LEN_W-1:0] frag_start;
+  logic         [FRAME_LEN_W-1:0] frag_end;
+  logic                           desc_bad;
+  lve_err_e                       intake_err;
+  logic                           as_received;
+  logic                           at_last;
+  logic         [     LANE_W-1:0] tail_bytes;
+  logic         [     KEEP_W-1:0] last_keep;
+  logic                           frag_last;
+  logic                           len_err;
+  logic         [      REC_W-1:0] record;
+  logic         [      LEN_W-1:0] beat_bytes;
+  logic                           start_room;
+  logic                           beat_room;
+  logic                           mark_room;
+
+  logic                           beat_valid_d;
+  lve_beat_t                      beat_d;
+  logic                           op_valid_d;
+  lve_op_kind_e                   kind_d;
+  logic                           tick_valid_d;
+  lve_tick_t                      tick_d;
+  logic                           stat_valid_d;
+  lve_stat_ev_t                   stat_d;
+
+  // TRACKER RESULTS
+  logic                           frame_err;
+  logic                           burst_err;
+  logic         [     FCNT_W-1:0] track_fcnt;
+  logic                           track_confirmed;
+  logic                           track_burst_valid;
+  logic         [      ONU_W-1:0] track_burst_onu;
+  lve_op_t                        op_d;
+
+  // HANDSHAKE
+  // A DS beat is taken only when every credit it could need has room, judged
+  // from registered counts, so s_tready_o never depends on s_tvalid_i.
+  if (US) begin : g_us_ready
+    logic unused_backlog;
+    assign unused_backlog = backlog_ok_i;
+    assign s_tready_o     = 1'b1;
+    assign start_room     = fifo_room && record_room && op_room && dec_room && ring_room;
+    assign beat_room      = fifo_room && (index_q[0] || ring_room);
+    assign mark_room      = fifo_room && op_room;
+  end else begin : g_ds_ready
+    assign start_room = fifo_room && record_room && op_room && dec_room && ring_room &&
+        backlog_ok_i;
+    assign beat_room = fifo_room && (index_q[0] || (ring_room && backlog_ok_i));
+    assign mark_room = 1'b1;
+    assign s_tready_o = ready_i && (in_packet_q ? (drop_q || beat_room) : start_room);
+  end
+
+  assign accept = s_tvalid_i && s_tready_o;
+  assign start = accept && !in_packet_q;
+  assign is_mark = (s_tkeep_i == '0) && s_tlast_i;
+
+  // HEADER AND DESCRIPTOR CHECKS
+  assign frag_start = FRAME_LEN_W'(s_tuser_i.desc.offset);
+  assign frag_end = frag_start + FRAME_LEN_W'(s_tuser_i.desc.length);
+  assign desc_bad = (s_tuser_i.desc.length == '0) || (s_tuser_i.desc.offset[LANE_W-1:0] != '0) ||
+      (frag_start < prev_end) || (frag_end > frame_len);
+
+  always_comb begin
+    intake_err = ERR_NONE;
+    if (s_tuser_i.desc.hdr_err) begin
+      intake_err = ERR_HEADER;
+    end else if (desc_bad) begin
+      intake_err = ERR_DESC;
+    end
+  end
+
+  // LENGTH RULE
+  assign as_received = in_packet_q ? as_received_q : (s_tuser_i.desc.hdr_err || desc_bad);
+  assign at_last = in_packet_q ? (index_q == last_index_q) : (s_tuser_i.desc.length <= ONE_BEAT_BYTES);
+  assign tail_bytes = in_packet_q ? tail_bytes_q : s_tuser_i.desc.length[LANE_W-1:0];
+  assign last_keep = (tail_bytes == '0) ? '1 : KEEP_W'((KEEP_W'(1) << tail_bytes) - 1'b1);
+
+  always_comb begin
+    frag_last = s_tlast_i;
+    len_err   = 1'b0;
+    if (!as_received) begin
+      if (at_last) begin
+        frag_last = 1'b1;
+        len_err   = !s_tlast_i || (s_tkeep_i != last_keep);
+      end else begin
+        frag_last = s_tlast_i || (s_tkeep_i != '1);
+        len_err   = frag_last;
+      end
+    end
+  end
+
+  assign record = in_packet_q ? record_q : next_record_q;
+  assign beat_bytes = LEN_W'($countones(s_tkeep_i));
+
+  // BEAT DISPOSITION
+  always_comb begin
+    in_packet_d       = in_packet_q;
+    drop_d            = drop_q;
+    drop_class_d      = drop_class_q;
+    beat_valid_d      = 1'b0;
+    beat_d            = '0;
+    op_valid_d        = 1'b0;
+    kind_d            = OP_FRAG;
+    tick_valid_d      = 1'b0;
+    tick_d            = '0;
+    stat_valid_d      = 1'b0;
+    stat_d            = '0;
+    take_fifo         = 1'b0;
+    take_record       = 1'b0;
+    take_op           = 1'b0;
+    take_dec          = 1'b0;
+    take_ring         = 1'b0;
+
+    beat_d.data       = s_tdata_i;
+    beat_d.keep       = s_tkeep_i;
+    beat_d.first      = !in_packet_q;
+    beat_d.last       = frag_last;
+    beat_d.len_err    = len_err;
+    beat_d.record     = record;
+    beat_d.odd        = in_packet_q && index_q[0];
+
+    tick_d.record     = record;
+    tick_d.block      = in_packet_q ? BLOCKS_W'(index_q >> 1) : '0;
+    tick_d.stamp      = stamp_i;
+
+    stat_d.drop_bytes = beat_bytes;
+
+    if (accept) begin
+      if (!in_packet_q) begin
+        // Packet start
+        if (is_mark) begin
+          if ((!US || ready_i) && mark_room) begin
+            beat_valid_d = 1'b1;
+            beat_d       = '0;
+            beat_d.data  = s_tuser_i.bits;
+            beat_d.first = 1'b1;
+            beat_d.last  = 1'b1;
+            beat_d.mark  = 1'b1;
+            op_valid_d   = 1'b1;
+            kind_d       = s_tuser_i.frame.kind == MARK_BURST ? OP_BURST : OP_FRAME;
+            take_fifo    = 1'b1;
+            take_op      = 1'b1;
+          end
+        end else if (US && (!ready_i || !start_room)) begin
+          stat_valid_d = 1'b1;
+          stat_d.cls   = ready_i ? ERR_CONTRACT : ERR_INIT;
+          stat_d.frag  = 1'b1;
+          in_packet_d  = !s_tlast_i;
+          drop_d       = !s_tlast_i;
+          drop_class_d = stat_d.cls;
+        end else begin
+          beat_valid_d = 1'b1;
+          op_valid_d   = 1'b1;
+          tick_valid_d = 1'b1;
+          take_fifo    = 1'b1;
+          take_record  = 1'b1;
+          take_op      = 1'b1;
+          take_dec     = 1'b1;
+          take_ring    = 1'b1;
+          in_packet_d  = !s_tlast_i;
+          drop_d       = !s_tlast_i && frag_last;
+          drop_class_d = ERR_LENGTH;
+        end
+      end else if (drop_q) begin
+        stat_valid_d = (beat_bytes != '0);
+        stat_d.cls   = drop_class_q;
+        in_packet_d  = !s_tlast_i;
+        drop_d       = !s_tlast_i;
+      end else if (US && !beat_room) begin
+        // Cut for room: the reserve entry takes a null terminator
+        beat_valid_d    = 1'b1;
+        beat_d.data     = '0;
+        beat_d.keep     = '0;
+        beat_d.last     = 1'b1;
+        beat_d.len_err  = 1'b0;
+        beat_d.contract = 1'b1;
+        take_fifo       = 1'b1;
+        stat_valid_d    = 1'b1;
+        stat_d.cls      = ERR_CONTRACT;
+        in_packet_d     = !s_tlast_i;
+        drop_d          = !s_tlast_i;
+        drop_class_d    = ERR_CONTRACT;
+      end else begin
+        beat_valid_d = 1'b1;
+        tick_valid_d = !index_q[0];
+        take_fifo    = 1'b1;
+        take_ring    = !index_q[0];
+        in_packet_d  = !s_tlast_i;
+        drop_d       = !s_tlast_i && frag_last;
+        drop_class_d = ERR_LENGTH;
+      end
+    end
+  end
+
+  // PACKET STATE UPDATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_packet_q   <= 1'b0;
+      drop_q        <= 1'b0;
+      drop_class_q  <= ERR_NONE;
+      as_received_q <= 1'b0;
+      index_q       <= '0;
+      last_index_q  <= '0;
+      tail_bytes_q  <= '0;
+      record_q      <= '0;
+      next_record_q <= '0;
+    end else if (accept) begin
+      in_packet_q  <= in_packet_d;
+      drop_q       <= drop_d;
+      drop_class_q <= drop_class_d;
+      index_q      <= in_packet_q ? index_q + 1'b1 : INDEX_W'(1);
+      if (take_record) begin
+        as_received_q <= as_received;
+        last_index_q  <= INDEX_W'((s_tuser_i.desc.length - 1'b1) >> LANE_W);
+        tail_bytes_q  <= tail_bytes;
+        record_q      <= next_record_q;
+        next_record_q <= (next_record_q == LAST_RECORD) ? '0 : next_record_q + 1'b1;
+      end
+    end
+  end
+
+  // CREDIT COUNTERS
+  lve_intake_credit #(
+      .DEPTH  (FIFO_DEPTH),
+      .RESERVE(FIFO_RESERVE),
+      .RETURNS(1)
+  ) u_fifo_credit (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .take_i  (take_fifo),
+      .return_i(fifo_pop_i),
+      .room_o  (fifo_room)
+  );
+
+  lve_intake_credit #(
+      .DEPTH  (RECORDS),
+      .RESERVE(0),
+      .RETURNS(1)
+  ) u_record_credit (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .take_i  (take_record),
+      .return_i(record_free_i),
+      .room_o  (record_room)
+  );
+
+  lve_intake_credit #(
+      .DEPTH  (CFG.op_queue_depth),
+      .RESERVE(0),
+      .RETURNS(1)
+  ) u_op_credit (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .take_i  (take_op),
+      .return_i(op_pop_i),
+      .room_o  (op_room)
+  );
+
+  lve_intake_credit #(
+      .DEPTH  (DECISIONS),
+      .RESERVE(0),
+      .RETURNS(1)
+  ) u_dec_credit (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .take_i  (take_dec),
+      .return_i(dec_pop_i),
+      .room_o  (dec_room)
+  );
+
+  lve_intake_credit #(
+      .DEPTH  (RING_DEPTH),
+      .RESERVE(0),
+      .RETURNS(2)
+  ) u_ring_credit (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .take_i  (take_ring),
+      .return_i({ring_cancel_i, ring_free_i}),
+      .room_o  (ring_room)
+  );
+
+  // CHECK STAGE REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_beat_valid_q <= 1'b0;
+      s1_op_valid_q   <= 1'b0;
+      s1_kind_q       <= OP_FRAG;
+      tick_valid_q    <= 1'b0;
+      stat_valid_q    <= 1'b0;
+    end else begin
+      s1_beat_valid_q <= beat_valid_d;
+      s1_op_valid_q   <= op_valid_d;
+      s1_kind_q       <= kind_d;
+      tick_valid_q    <= tick_valid_d;
+      stat_valid_q    <= stat_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_beat_q     <= beat_d;
+    s1_record_q   <= next_record_q;
+    s1_tuser_q    <= s_tuser_i;
+    s1_err_q      <= intake_err;
+    s1_frag_end_q <= frag_end;
+    tick_q        <= tick_d;
+    stat_q        <= stat_d;
+  end
+
+  // FRAME TRACKER
+  lve_frame_tracker #(
+      .DIR(DIR)
+  ) u_tracker (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .frame_len_i  (frame_len_i),
+      .frame_mark_i (s1_op_valid_q && (s1_kind_q == OP_FRAME)),
+      .burst_mark_i (s1_op_valid_q && (s1_kind_q == OP_BURST)),
+      .frag_i       (s1_op_valid_q && (s1_kind_q == OP_FRAG)),
+      .frag_good_i  (s1_err_q == ERR_NONE),
+      .tuser_i      (s1_tuser_q),
+      .frag_end_i   (s1_frag_end_q),
+      .frame_len_o  (frame_len),
+      .prev_end_o   (prev_end),
+      .frame_err_o  (frame_err),
+      .burst_err_o  (burst_err),
+      .fcnt_o       (track_fcnt),
+      .confirmed_o  (track_confirmed),
+      .burst_valid_o(track_burst_valid),
+      .burst_onu_o  (track_burst_onu)
+  );
+
+  // OPERATION
+  always_comb begin
+    op_d             = '0;
+    op_d.kind        = s1_kind_q;
+    op_d.desc        = s1_tuser_q.desc;
+    op_d.fcnt        = track_fcnt;
+    op_d.confirmed   = track_confirmed;
+    op_d.burst_valid = track_burst_valid;
+    op_d.burst_onu   = track_burst_onu;
+    op_d.err         = ERR_NONE;
+    if (s1_kind_q == OP_FRAG) begin
+      op_d.record         = s1_record_q;
+      op_d.desc.pad       = '0;
+      op_d.desc.err       = 1'b0;
+      op_d.desc.err_class = ERR_NONE;
+      if (s1_err_q != ERR_NONE) begin
+        op_d.err = s1_err_q;
+      end else if (frame_err) begin
+        op_d.err = ERR_FRAME;
+      end else if (burst_err) begin
+        op_d.err = ERR_BURST;
+      end
+    end
+  end
+
+  // OUTPUT REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+      op_valid_q   <= 1'b0;
+    end else begin
+      beat_valid_q <= s1_beat_valid_q;
+      op_valid_q   <= s1_op_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    beat_q <= s1_beat_q;
+    op_q   <= op_d;
+  end
+
+  assign beat_valid_o = beat_valid_q;
+  assign beat_o       = beat_q;
+  assign op_valid_o   = op_valid_q;
+  assign op_o         = op_q;
+  assign tick_valid_o = tick_valid_q;
+  assign tick_o       = tick_q;
+  assign stat_valid_o = stat_valid_q;
+  assign stat_o       = stat_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  rate_contract_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |=> !start);
+
+  beat_delay_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_d |-> ##2 beat_valid_o);
+
+  beat_source_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_o |-> $past(
+      accept && beat_valid_d, 2
+  ));
+
+  op_credit_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) op_valid_o |-> $past(take_op, 2));
+
+  op_per_take_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_op |-> ##2 op_valid_o);
+
+  tick_credit_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tick_valid_d |-> take_ring);
+
+
+  inputs_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {s_tvalid_i, ready_i, op_pop_i, fifo_pop_i, record_free_i, dec_pop_i}
+  ));
+  if (!US) begin : g_ds_assertions
+    backlog_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) tick_valid_d |-> backlog_ok_i);
+
+    held_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_tvalid_i && !s_tready_o |=> s_tvalid_i && $stable(
+        {s_tdata_i, s_tkeep_i, s_tlast_i}
+    ));
+  end
+`endif
+
+endmodule
