@@ -15,3 +15,5 @@ include dv/unit/aes/test.mk
 include dv/unit/classifier/test.mk
 include dv/unit/port_ctrl/test.mk
 include dv/unit/intake/test.mk
+include dv/unit/ks_sched/test.mk
+include dv/unit/combine/test.mk

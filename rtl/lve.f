@@ -2,11 +2,14 @@ lve_pkg.sv
 lve_aes_pipe.sv
 lve_aes_round.sv
 lve_aes_sbox.sv
+lve_cb_gen.sv
+lve_combine.sv
 lve_fifo.sv
 lve_frame_tracker.sv
 lve_intake.sv
 lve_intake_credit.sv
 lve_key_store.sv
+lve_ks_sched.sv
 lve_pid_classifier.sv
 lve_port_ctrl.sv
 lve_port_merge.sv

@@ -37,7 +37,7 @@ package lve_pkg;
       ds_decisions: 16,
       us_decisions: 16,
       op_queue_depth: 4,
-      ds_backlog: 24
+      ds_backlog: 48
   };
 
   localparam lve_cfg_t LVE_CFG_LAYOUT = '{
@@ -56,7 +56,7 @@ package lve_pkg;
       ds_decisions: 16,
       us_decisions: 16,
       op_queue_depth: 4,
-      ds_backlog: 24
+      ds_backlog: 48
   };
 
   localparam lve_cfg_t LVE_CFG_SMOKE = '{
@@ -75,7 +75,7 @@ package lve_pkg;
       ds_decisions: 16,
       us_decisions: 16,
       op_queue_depth: 4,
-      ds_backlog: 24
+      ds_backlog: 48
   };
 
   // FIXED WIDTHS

@@ -1,0 +1,557 @@
+// Random traffic and reference model for one combine unit.
+module lve_combine_check #(
+    parameter lve_pkg::lve_dir_e DIR = lve_pkg::DIR_DS,
+    parameter int PACKETS = 3000
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic done_o,
+    output int   errors_o,
+    output int   checks_o
+);
+
+  import lve_pkg::*;
+
+  localparam lve_cfg_t CFG = LVE_CFG_DEFAULT;
+  localparam bit DOWNSTREAM = (DIR == DIR_DS);
+  localparam int FIFO_DEPTH = DOWNSTREAM ? CFG.ds_fifo_depth : CFG.us_fifo_depth;
+  localparam int RING_DEPTH = DOWNSTREAM ? CFG.ds_ring_depth : CFG.us_ring_depth;
+  localparam int RECORDS = DOWNSTREAM ? CFG.ds_records : CFG.us_records;
+  localparam int INSIDE = CFG.latency - INTAKE_BEAT_DELAY;
+  // Last write cycle, after a beat's write, that its block is promised to
+  // reach; one cycle later is not promised, two later is a miss.
+  localparam int LAST_IN_TIME = INSIDE - 3;
+  localparam int FIRST_LATE = INSIDE - 1;
+  // DS sink holds fall in this window of cycles, and beats due in it or
+  // shortly after are checked for order and content only.
+  localparam int STALL_START = PACKETS * 5;
+  localparam int STALL_STOP = PACKETS * 12;
+  localparam int SETTLE = 300;
+
+  typedef struct packed {
+    logic [31:0] due;
+    logic [63:0] data;
+    logic [7:0]  keep;
+    logic        last;
+    lve_tuser_t  user;
+  } expected_t;
+
+  typedef struct {
+    int                cycle;
+    logic [RING_W-1:0] slot;
+    logic [127:0]      block;
+    bit                discard;
+  } delivery_t;
+
+  // DUT
+  logic                        beat_valid;
+  lve_beat_t                   beat;
+  logic                        dec_valid;
+  lve_decision_t               dec;
+  logic                        ks_valid;
+  logic          [ RING_W-1:0] ks_slot;
+  logic          [BLOCK_W-1:0] ks;
+  logic                        discard_valid;
+  logic          [ RING_W-1:0] discard_slot;
+  logic                        m_tvalid;
+  logic                        m_tready;
+  logic          [ DATA_W-1:0] m_tdata;
+  logic          [ KEEP_W-1:0] m_tkeep;
+  logic                        m_tlast;
+  lve_tuser_t                  m_tuser;
+  logic                        fifo_pop;
+  logic                        record_free;
+  logic                        ring_free;
+  logic                        stat_valid;
+  lve_stat_ev_t                stat;
+  logic          [STAMP_W-1:0] stamp;
+
+  lve_combine #(
+      .CFG(CFG),
+      .DIR(DIR)
+  ) dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .stamp_i        (stamp),
+      .beat_valid_i   (beat_valid),
+      .beat_i         (beat),
+      .dec_valid_i    (dec_valid),
+      .dec_i          (dec),
+      .ks_valid_i     (ks_valid),
+      .ks_slot_i      (ks_slot),
+      .ks_i           (ks),
+      .discard_valid_i(discard_valid),
+      .discard_slot_i (discard_slot),
+      .m_tvalid_o     (m_tvalid),
+      .m_tready_i     (m_tready),
+      .m_tdata_o      (m_tdata),
+      .m_tkeep_o      (m_tkeep),
+      .m_tlast_o      (m_tlast),
+      .m_tuser_o      (m_tuser),
+      .fifo_pop_o     (fifo_pop),
+      .record_free_o  (record_free),
+      .ring_free_o    (ring_free),
+      .stat_valid_o   (stat_valid),
+      .stat_o         (stat)
+  );
+
+  // MODEL STATE
+  lve_beat_t     planned        [$];
+  expected_t     outputs        [$];
+  lve_stat_ev_t  stats          [$];
+  lve_decision_t decisions      [$];
+  int            decision_at    [$];
+  delivery_t     deliveries     [int];
+  delivery_t     discards       [int];
+  int            cycle;
+  int            fifo_credits;
+  int            record_credits;
+  int            ring_credits;
+  int            next_record;
+  int            next_slot;
+  int            packets;
+  int            stall_end;
+  int            dec_last;
+  int            kind_counts    [string];
+
+  int            held;
+
+  function automatic bit exact(int due);
+    return !DOWNSTREAM || due < STALL_START || due > STALL_STOP + SETTLE;
+  endfunction
+
+  task automatic fail(string what);
+    $display("%s cycle %0d: %s", DOWNSTREAM ? "DS" : "US", cycle, what);
+    errors_o++;
+  endtask
+
+  function automatic logic [7:0] low_mask(int lanes);
+    return 8'((1 << lanes) - 1);
+  endfunction
+
+  // Keystream byte j of a block is the j-th byte of its big-endian form.
+  function automatic logic [63:0] apply_keystream(logic [63:0] data, logic [127:0] block, bit odd);
+    byte unsigned stream[16];
+    logic [63:0] result;
+    stream = {>>8{block}};
+    for (int lane = 0; lane < 8; lane++) begin
+      result[lane*8+:8] = data[lane*8+:8] ^ stream[(odd?8 : 0)+lane];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [63:0] zero_outside(logic [63:0] data, logic [7:0] keep);
+    for (int lane = 0; lane < 8; lane++) begin
+      if (!keep[lane]) data[lane*8+:8] = '0;
+    end
+    return data;
+  endfunction
+
+  function automatic lve_tuser_t user_of(lve_desc_t desc, bit tail, lve_err_e cls);
+    lve_tuser_t user;
+    user.desc = desc;
+    user.desc.pad = '0;
+    user.desc.err = tail && cls != ERR_NONE;
+    user.desc.err_class = tail ? cls : ERR_NONE;
+    return user;
+  endfunction
+
+  // Deliver a block in a free cycle of the window, or as close after it as
+  // possible. The returned cycle decides whether the beat finds it.
+  function automatic int place(int low, int high, logic [RING_W-1:0] slot, bit discard);
+    delivery_t delivery;
+    int        at;
+    at = $urandom_range(high, low);
+    while ((discard ? discards.exists(at) : deliveries.exists(at))) at++;
+    delivery.cycle = at;
+    delivery.slot = slot;
+    delivery.block = {$urandom(), $urandom(), $urandom(), $urandom()};
+    delivery.discard = discard;
+    if (discard) discards[at] = delivery;
+    else deliveries[at] = delivery;
+    return at;
+  endfunction
+
+  // PACKET GENERATION
+  // A packet's beats are made at once, and each beat's keystream and
+  // expected outcome when it is written, as the intake would.
+  lve_decision_t         frag_decision;
+  lve_err_e              frag_class;
+  int                    frag_sent;
+  int                    frag_dropped;
+  bit                    frag_cut;
+  logic          [127:0] current_block;
+
+  task automatic new_packet();
+    int        length;
+    int        beats;
+    int        cut_at;
+    int        kind;
+    bit        contract;
+    bit        length_fault;
+    lve_desc_t desc;
+
+    if ($urandom_range(99) < 10) begin
+      lve_beat_t mark;
+      mark = '0;
+      mark.data = {$urandom(), $urandom()};
+      mark.data[62:48] = '0;
+      mark.mark = 1'b1;
+      mark.first = 1'b1;
+      mark.last = 1'b1;
+      planned.push_back(mark);
+      kind_counts["mark"]++;
+      return;
+    end
+
+    kind = $urandom_range(99);
+    length = (kind < 70) ?
+        $urandom_range(64, 1) : (kind < 95) ? $urandom_range(400, 65) : $urandom_range(1500, 401);
+    beats = (length + 7) / 8;
+    cut_at = beats;
+    length_fault = 1'b0;
+    contract = 1'b0;
+    kind = $urandom_range(99);
+    if (kind < 10) begin
+      length_fault = 1'b1;
+      cut_at = $urandom_range(beats - 1, 0);
+    end else if (kind < 14) begin
+      length_fault = 1'b1;
+      cut_at = beats - 1;
+    end else if (!DOWNSTREAM && kind < 22 && beats > 1) begin
+      contract = 1'b1;
+      cut_at   = $urandom_range(beats - 1, 1);
+    end
+
+    desc = lve_desc_t'({$urandom(), $urandom()});
+    desc.pad = '0;
+    desc.err = 1'b0;
+    desc.err_class = ERR_NONE;
+    desc.length = LEN_W'(length);
+
+    frag_decision = '0;
+    frag_decision.record = REC_W'(next_record);
+    frag_decision.desc = desc;
+    frag_decision.key = {$urandom(), $urandom(), $urandom(), $urandom()};
+    frag_decision.fcnt = {$urandom(), $urandom()};
+    frag_decision.index0 = CB_INDEX_W'($urandom());
+    kind = $urandom_range(99);
+    if (kind < 55) begin
+      frag_decision.action = ACT_CRYPT;
+      frag_decision.err = ERR_NONE;
+    end else if (kind < 80) begin
+      frag_decision.action = ACT_CLEAR;
+      frag_decision.err = (!DOWNSTREAM && $urandom_range(1) == 1) ?
+          lve_err_e'($urandom_range(7, 1)) : ERR_NONE;
+    end else begin
+      frag_decision.action = ACT_DROP;
+      frag_decision.err = lve_err_e'($urandom_range(7, 1));
+    end
+    next_record = (next_record + 1) % RECORDS;
+    record_credits--;
+    frag_class = frag_decision.err;
+    frag_sent = 0;
+    frag_dropped = 0;
+    frag_cut = 1'b0;
+
+    for (int index = 0; index <= cut_at && index < beats; index++) begin
+      lve_beat_t input_beat;
+      input_beat = '0;
+      input_beat.data = {$urandom(), $urandom()};
+      input_beat.keep = (index == beats - 1 && length % 8 != 0) ? low_mask(length % 8) : 8'hff;
+      input_beat.first = (index == 0);
+      input_beat.record = REC_W'(frag_decision.record);
+      input_beat.odd = index % 2;
+      if (contract && index == cut_at) begin
+        input_beat.contract = 1'b1;
+        input_beat.keep = '0;
+        input_beat.last = 1'b1;
+      end else if (length_fault && index == cut_at) begin
+        input_beat.len_err = 1'b1;
+        input_beat.last = 1'($urandom_range(1));
+        if (index < beats - 1) input_beat.keep = low_mask($urandom_range(8, 1));
+      end else if (index == beats - 1) begin
+        input_beat.last = 1'b1;
+      end
+      planned.push_back(input_beat);
+    end
+  endtask
+
+  function automatic bit needs_slot(lve_beat_t input_beat);
+    return !input_beat.mark && frag_decision.action == ACT_CRYPT && !input_beat.odd
+        && !input_beat.contract;
+  endfunction
+
+  // Misses are planned only where the sink never stalls, since a held beat
+  // may still find a block that arrives late.
+  task automatic write_beat(lve_beat_t input_beat);
+    expected_t expected;
+    bit        ending;
+    int        bytes;
+    bit        hit;
+
+    expected = '0;
+    expected.due = 32'(cycle + INSIDE);
+    fifo_credits--;
+
+    if (input_beat.mark) begin
+      expected.data = '0;
+      expected.keep = '0;
+      expected.last = 1'b1;
+      expected.user.bits = input_beat.data;
+      outputs.push_back(expected);
+      return;
+    end
+
+    if (input_beat.first) begin
+      dec_last = (dec_last > cycle ? dec_last : cycle) + 1;
+      decisions.push_back(frag_decision);
+      decision_at.push_back(dec_last + $urandom_range(30));
+    end
+
+    ending = input_beat.last || input_beat.len_err || input_beat.contract;
+    bytes = $countones(input_beat.keep);
+    hit = 1'b1;
+    if (needs_slot(input_beat)) begin
+      int at;
+      int choice;
+      logic [RING_W-1:0] slot = RING_W'(next_slot);
+      next_slot = (next_slot + 1) % RING_DEPTH;
+      ring_credits--;
+      choice = (!DOWNSTREAM || cycle < STALL_START - 2 * INSIDE || cycle > STALL_STOP + SETTLE)
+          ? $urandom_range(99) : 99;
+      if (!DOWNSTREAM && choice < 3) begin
+        at  = place(cycle + 1, cycle + 60, slot, 1'b1);
+        hit = 1'b0;
+        kind_counts["discarded block"]++;
+      end else if (choice < 6) begin
+        at  = place(cycle + FIRST_LATE, cycle + FIRST_LATE + 60, slot, 1'b0);
+        hit = 1'b0;
+        kind_counts["late block"]++;
+      end else begin
+        at  = place(cycle + 1, cycle + LAST_IN_TIME - 6, slot, 1'b0);
+        hit = (at <= cycle + LAST_IN_TIME);
+        if (!hit) begin
+          deliveries.delete(at);
+          at = place(cycle + FIRST_LATE, cycle + FIRST_LATE + 60, slot, 1'b0);
+        end
+        current_block = deliveries[at].block;
+      end
+    end
+
+    if (frag_cut || frag_decision.action == ACT_DROP) begin
+      frag_dropped += bytes;
+    end else if (input_beat.contract) begin
+      if (frag_class == ERR_NONE) frag_class = ERR_CONTRACT;
+      expected.data = '0;
+      expected.keep = '0;
+      expected.last = 1'b1;
+      expected.user = user_of(frag_decision.desc, 1'b1, frag_class);
+      outputs.push_back(expected);
+    end else if (!hit) begin
+      frag_class = ERR_DEADLINE;
+      frag_cut   = 1'b1;
+      frag_dropped += bytes;
+      if (!input_beat.first) begin
+        expected.data = '0;
+        expected.keep = '0;
+        expected.last = 1'b1;
+        expected.user = user_of(frag_decision.desc, 1'b1, frag_class);
+        outputs.push_back(expected);
+      end
+    end else begin
+      logic [63:0] data = input_beat.data;
+      if (frag_decision.action == ACT_CRYPT)
+        data = apply_keystream(data, current_block, input_beat.odd);
+      if (input_beat.len_err && frag_class == ERR_NONE) frag_class = ERR_LENGTH;
+      expected.data = zero_outside(data, input_beat.keep);
+      expected.keep = input_beat.keep;
+      expected.last = ending;
+      expected.user = user_of(frag_decision.desc, ending, frag_class);
+      outputs.push_back(expected);
+      frag_sent += bytes;
+    end
+
+    if (ending) begin
+      lve_stat_ev_t event_expected;
+      event_expected.cls = frag_class;
+      event_expected.frag = 1'b1;
+      event_expected.sent_bytes = LEN_W'(frag_sent);
+      event_expected.drop_bytes = LEN_W'(frag_dropped);
+      stats.push_back(event_expected);
+      kind_counts[frag_class.name()]++;
+    end
+  endtask
+
+  // STIMULUS AND CHECK
+  initial begin
+    done_o = 1'b0;
+    errors_o = 0;
+    checks_o = 0;
+    beat_valid = 1'b0;
+    beat = '0;
+    dec_valid = 1'b0;
+    dec = '0;
+    ks_valid = 1'b0;
+    ks_slot = '0;
+    ks = '0;
+    discard_valid = 1'b0;
+    discard_slot = '0;
+    m_tready = 1'b1;
+    stamp = '0;
+    cycle = 0;
+    fifo_credits = FIFO_DEPTH;
+    record_credits = RECORDS;
+    ring_credits = RING_DEPTH;
+    next_record = 0;
+    next_slot = 0;
+    packets = 0;
+    stall_end = 0;
+    dec_last = 0;
+    held = 0;
+
+    @(posedge rst_ni);
+    forever begin
+      @(negedge clk_i);
+      cycle++;
+      stamp = STAMP_W'(cycle);
+
+      // Credits returned in this cycle
+      if (fifo_pop) fifo_credits++;
+      if (record_free) record_credits++;
+      if (ring_free) ring_credits++;
+
+      // Sink readiness: long holds in the middle third, short ones later
+      if (DOWNSTREAM) begin
+        if (cycle >= STALL_START && cycle < STALL_STOP) begin
+          if (cycle >= stall_end && $urandom_range(999) < 4)
+            stall_end = cycle + $urandom_range(500, 200);
+          m_tready = (cycle >= stall_end) && $urandom_range(99) < 80;
+        end else begin
+          m_tready = 1'b1;
+        end
+      end else begin
+        m_tready = 1'($urandom_range(1));
+      end
+
+      // Output beats
+      if (m_tvalid && (m_tready || !DOWNSTREAM)) begin
+        if (outputs.size() == 0) begin
+          fail("output beat with none expected");
+        end else begin
+          automatic expected_t expected = outputs.pop_front();
+          if (exact(int'(expected.due)) && cycle != expected.due) begin
+            fail($sformatf("beat due at %0d left at %0d", expected.due, cycle));
+          end else if (cycle < expected.due) begin
+            fail($sformatf("beat due at %0d left early at %0d", expected.due, cycle));
+          end else if (m_tdata !== expected.data || m_tkeep !== expected.keep
+                       || m_tlast !== expected.last || m_tuser !== expected.user) begin
+            fail($sformatf(
+                 "beat due at %0d: got %h %h %b %h, expected %h %h %b %h",
+                 expected.due,
+                 m_tdata,
+                 m_tkeep,
+                 m_tlast,
+                 m_tuser,
+                 expected.data,
+                 expected.keep,
+                 expected.last,
+                 expected.user
+                 ));
+          end else begin
+            checks_o++;
+            if (cycle > expected.due) held++;
+          end
+        end
+      end else if (outputs.size() > 0 && outputs[0].due == cycle && exact(cycle)) begin
+        fail($sformatf("no beat at its due cycle %0d", cycle));
+        void'(outputs.pop_front());
+      end
+
+      // Statistics
+      if (stat_valid) begin
+        if (stats.size() == 0) begin
+          fail("statistics event with none expected");
+        end else begin
+          automatic lve_stat_ev_t expected = stats.pop_front();
+          if (stat !== expected) fail($sformatf("statistics %p, expected %p", stat, expected));
+          else checks_o++;
+        end
+      end
+
+      // Inputs of this cycle
+      beat_valid = 1'b0;
+      if (planned.size() == 0 && packets < PACKETS && record_credits > 0 && $urandom_range(
+              99
+          ) < 70) begin
+        new_packet();
+        packets++;
+      end
+      if (planned.size() > 0 && fifo_credits > 0 && (!needs_slot(
+              planned[0]
+          ) || ring_credits > 0) && $urandom_range(
+              99
+          ) < 90) begin
+        beat_valid = 1'b1;
+        beat = planned.pop_front();
+        write_beat(beat);
+      end
+
+      dec_valid = 1'b0;
+      if (decision_at.size() > 0 && decision_at[0] <= cycle) begin
+        dec_valid = 1'b1;
+        dec = decisions.pop_front();
+        void'(decision_at.pop_front());
+      end
+
+      ks_valid = deliveries.exists(cycle);
+      if (ks_valid) begin
+        ks_slot = deliveries[cycle].slot;
+        ks = deliveries[cycle].block;
+        deliveries.delete(cycle);
+      end
+      discard_valid = discards.exists(cycle);
+      if (discard_valid) begin
+        discard_slot = discards[cycle].slot;
+        discards.delete(cycle);
+      end
+
+      if (packets >= PACKETS && planned.size() == 0 && outputs.size() == 0 && stats.size() == 0
+          && deliveries.size() == 0 && discards.size() == 0) begin
+        repeat (8) begin
+          @(negedge clk_i);
+          beat_valid = 1'b0;
+          dec_valid = 1'b0;
+          ks_valid = 1'b0;
+          discard_valid = 1'b0;
+          if (fifo_pop) fifo_credits++;
+          if (record_free) record_credits++;
+          if (ring_free) ring_credits++;
+          if (m_tvalid || stat_valid) fail("output after the last expected one");
+        end
+        break;
+      end
+      if (cycle > PACKETS * 400) begin
+        fail($sformatf(
+             "timeout with %0d beats and %0d events expected", outputs.size(), stats.size()));
+        break;
+      end
+    end
+
+    // Every credit back
+    if (fifo_credits != FIFO_DEPTH)
+      fail($sformatf("%0d FIFO credits of %0d", fifo_credits, FIFO_DEPTH));
+    else checks_o++;
+    if (record_credits != RECORDS)
+      fail($sformatf("%0d record credits of %0d", record_credits, RECORDS));
+    else checks_o++;
+    if (ring_credits != RING_DEPTH)
+      fail($sformatf("%0d ring credits of %0d", ring_credits, RING_DEPTH));
+    else checks_o++;
+    if (DOWNSTREAM && held < 1000) fail($sformatf("only %0d beats were held by the sink", held));
+    foreach (kind_counts[name])
+    $display("%s %s: %0d", DOWNSTREAM ? "DS" : "US", name, kind_counts[name]);
+    done_o = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,175 @@
+// Counter-block generator pairing block ticks with fragment decisions.
+module lve_cb_gen #(
+    parameter lve_pkg::lve_cfg_t CFG = lve_pkg::LVE_CFG_DEFAULT,
+    parameter lve_pkg::lve_dir_e DIR = lve_pkg::DIR_DS,
+    parameter type tick_t = lve_pkg::lve_tick_t,
+    parameter type dec_t = lve_pkg::lve_decision_t,
+    parameter type req_t = lve_pkg::lve_ks_req_t
+) (
+    input  logic  clk_i,
+    input  logic  rst_ni,
+    input  logic  tick_valid_i,
+    input  tick_t tick_i,
+    input  logic  dec_valid_i,
+    input  dec_t  dec_i,
+    output logic  req_valid_o,
+    output req_t  req_o,
+    input  logic  req_ready_i,
+    output logic  dec_pop_o,
+    output logic  cancel_o
+);
+
+  import lve_pkg::*;
+
+  localparam int unsigned RING_DEPTH = (DIR == DIR_DS) ? CFG.ds_ring_depth : CFG.us_ring_depth;
+  localparam int unsigned DECISIONS = (DIR == DIR_DS) ? CFG.ds_decisions : CFG.us_decisions;
+  localparam logic [RING_W-1:0] LAST_SLOT = RING_W'(RING_DEPTH - 1);
+
+  // Only the fields that build a request are queued.
+  typedef struct packed {
+    logic [REC_W-1:0]      record;
+    lve_action_e           action;
+    logic [BLOCKS_W-1:0]   last_block;
+    logic [KEY_W-1:0]      key;
+    logic [FCNT_W-1:0]     fcnt;
+    logic [CB_INDEX_W-1:0] index0;
+  } pending_t;
+
+  // TICK QUEUE
+  tick_t tick_head;
+  logic tick_empty;
+  logic tick_full;
+  logic tick_pop;
+  logic [$clog2(RING_DEPTH+1)-1:0] tick_count;
+
+  lve_fifo #(
+      .T    (tick_t),
+      .DEPTH(RING_DEPTH)
+  ) u_ticks (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (tick_valid_i),
+      .data_i (tick_i),
+      .full_o (tick_full),
+      .pop_i  (tick_pop),
+      .data_o (tick_head),
+      .empty_o(tick_empty),
+      .count_o(tick_count)
+  );
+
+  // DECISION QUEUE
+  pending_t                           dec_in;
+  pending_t                           dec_head;
+  logic                               dec_empty;
+  logic                               dec_full;
+  logic                               dec_pop;
+  logic     [$clog2(DECISIONS+1)-1:0] dec_count;
+
+  // The class is the combine unit's business, and the counts serve checks.
+  logic                               unused_fields;
+  assign unused_fields = ^{dec_i.err, dec_i.desc, tick_count, dec_count};
+
+  always_comb begin
+    dec_in.record     = dec_i.record;
+    dec_in.action     = dec_i.action;
+    dec_in.last_block = BLOCKS_W'((dec_i.desc.length - LEN_W'(1)) >> 4);
+    dec_in.key        = dec_i.key;
+    dec_in.fcnt       = dec_i.fcnt;
+    dec_in.index0     = dec_i.index0;
+  end
+
+  lve_fifo #(
+      .T    (pending_t),
+      .DEPTH(DECISIONS)
+  ) u_decisions (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (dec_valid_i),
+      .data_i (dec_in),
+      .full_o (dec_full),
+      .pop_i  (dec_pop),
+      .data_o (dec_head),
+      .empty_o(dec_empty),
+      .count_o(dec_count)
+  );
+
+  // PAIRING
+  // A decision leaves when the tick at the head belongs to another record,
+  // since ticks come in record order and a cut fragment never sends its
+  // remaining ticks. An encrypted fragment also lets it go at its last block
+  // by length, because only then does the intake bound its tick count.
+  logic              both_ready;
+  logic              same_record;
+  logic              out_free;
+  logic              take;
+  logic              request;
+  logic              last_block;
+  logic              stale;
+  logic [RING_W-1:0] slot_q;
+
+  assign both_ready  = !tick_empty && !dec_empty;
+  assign same_record = (tick_head.record == dec_head.record);
+  assign out_free    = !req_valid_o || req_ready_i;
+  assign stale       = both_ready && !same_record;
+  assign take        = both_ready && same_record && out_free;
+  assign request     = take && (dec_head.action == ACT_CRYPT);
+  assign last_block  = (dec_head.action == ACT_CRYPT) && (tick_head.block == dec_head.last_block);
+
+  assign tick_pop    = take;
+  assign dec_pop     = stale || (take && last_block);
+
+  // REQUEST REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_o <= 1'b0;
+      slot_q      <= '0;
+      cancel_o    <= 1'b0;
+      dec_pop_o   <= 1'b0;
+    end else begin
+      if (take) begin
+        req_valid_o <= request;
+      end else if (req_ready_i) begin
+        req_valid_o <= 1'b0;
+      end
+      if (request) begin
+        slot_q <= (slot_q == LAST_SLOT) ? '0 : slot_q + 1'b1;
+      end
+      cancel_o  <= take && !request;
+      dec_pop_o <= dec_pop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (request) begin
+      req_o.key <= dec_head.key;
+      req_o.cb <= counter_block(DIR, dec_head.fcnt, dec_head.index0 + CB_INDEX_W'(tick_head.block));
+      req_o.slot <= slot_q;
+      req_o.deadline <= tick_head.stamp + STAMP_W'(KS_DEADLINE_OFFSET);
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  tick_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tick_valid_i |-> !tick_full);
+
+  decision_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_valid_i |-> !dec_full);
+
+  request_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_o && !req_ready_i |=> req_valid_o && (req_o == $past(
+      req_o
+  )));
+
+  pop_has_decision_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_pop |-> !dec_empty);
+
+  request_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_o |-> !$isunknown(req_o));
+
+  slot_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(slot_q) < RING_DEPTH);
+`endif
+
+endmodule
