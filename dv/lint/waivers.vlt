@@ -7,3 +7,4 @@ lint_off -rule UNUSEDPARAM -file "*rtl/lve_pkg.sv"
 // Assertions sample the asynchronous reset in their disable iff clause. No
 // logic uses it as a synchronous reset.
 lint_off -rule SYNCASYNCNET -file "*rtl/*" -match "*'rst_ni'*"
+lint_off -rule SYNCASYNCNET -file "*syn/lve_top_layout.sv" -match "*'rst_ni'*"
