@@ -38,7 +38,8 @@ module lve_ks_sched #(
   localparam int unsigned TALLY_W = $clog2(NPD + 1);
 
   // REQUEST QUEUES
-  req_t               entries_q   [NPD] [QUEUE_DEPTH];
+  req_t               head        [NPD];
+  req_t               chosen      [NPD];
   logic [ENTRY_W-1:0] write_ptr_q [NPD];
   logic [ENTRY_W-1:0] head_ptr_q  [NPD];
   logic [ FILL_W-1:0] pending_q   [NPD];
@@ -77,11 +78,17 @@ module lve_ks_sched #(
       end
     end
 
+    // Each queue is its own small array, so that synthesis keeps it in flops.
+    req_t entries_q[QUEUE_DEPTH];
+
     always_ff @(posedge clk_i) begin
       if (push[pd]) begin
-        entries_q[pd][write_ptr_q[pd]] <= req_i[pd];
+        entries_q[write_ptr_q[pd]] <= req_i[pd];
       end
     end
+
+    assign head[pd]   = entries_q[head_ptr_q[pd]];
+    assign chosen[pd] = entries_q[chosen_ptr_q[pd]];
   end
 
   // COMPARE AND RANK
@@ -105,7 +112,7 @@ module lve_ks_sched #(
     localparam bit UPSTREAM = (pd % 2) == 1;
     logic [STAMP_W-1:0] slack;
 
-    assign deadline[pd] = entries_q[pd][head_ptr_q[pd]].deadline;
+    assign deadline[pd] = head[pd].deadline;
     assign slack = deadline[pd] - next_stamp;
     assign rotated[pd] = PORT_W'(PORT) - rotation_q;
     assign live[pd] = (pending_q[pd] != '0);
@@ -162,12 +169,9 @@ module lve_ks_sched #(
   end
 
   // SELECT
-  req_t chosen[NPD];
-
   for (genvar pd = 0; pd < NPD; pd++) begin : g_chosen
-    assign chosen[pd] = entries_q[pd][chosen_ptr_q[pd]];
     assign discard_valid_o[pd] = discard_q[pd];
-    assign discard_slot_o[pd] = chosen[pd].slot;
+    assign discard_slot_o[pd]  = chosen[pd].slot;
   end
 
   always_comb begin
