@@ -81,6 +81,39 @@ module lve_fifo #(
   pointers_agree_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(write_ptr_q) == (32'(read_ptr_q) + 32'(count_q)) % DEPTH);
+
+  count_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    count_q == $past(count_q) + COUNT_W'($past(push)) - COUNT_W'($past(pop)));
+
+  // One entry at a time is followed from its push to its pop, so that order,
+  // loss and duplication show up as a wrong head when it gets to the front.
+  logic               watching_q;
+  T                   watched_q;
+  logic [COUNT_W-1:0] ahead_q;  // entries in front of the watched one
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watching_q <= 1'b0;
+      ahead_q    <= '0;
+    end else if (!watching_q) begin
+      if (push) begin
+        watching_q <= 1'b1;
+        watched_q  <= data_i;
+        ahead_q    <= count_q - COUNT_W'(pop);
+      end
+    end else if (pop) begin
+      if (ahead_q == '0) begin
+        watching_q <= 1'b0;
+      end else begin
+        ahead_q <= ahead_q - 1'b1;
+      end
+    end
+  end
+
+  in_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    watching_q && ahead_q == '0 |-> !empty_o && data_o == watched_q);
 `endif
 
 endmodule

@@ -46,6 +46,19 @@ module lve_intake_credit #(
 
   controls_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({take_i, return_i}));
+
+  logic [COUNT_W-1:0] held_q;  // credits taken and not yet returned
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_q + COUNT_W'(take_i) - COUNT_W'($countones(return_i));
+    end
+  end
+
+  counted_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) + 32'(held_q) == DEPTH);
 `endif
 
 endmodule

@@ -96,6 +96,7 @@ module lve_ks_sched #(
   // stamp + 1, the cycle in which it would enter a pipeline.
   logic [STAMP_W-1:0] next_stamp;
   logic [STAMP_W-1:0] deadline   [NPD];
+  logic [STAMP_W-1:0] slack      [NPD];
   logic [ PORT_W-1:0] rotated    [NPD];
   logic [    NPD-1:0] live;
   logic [    NPD-1:0] late;
@@ -110,34 +111,31 @@ module lve_ks_sched #(
   for (genvar pd = 0; pd < NPD; pd++) begin : g_heads
     localparam int unsigned PORT = pd / 2;
     localparam bit UPSTREAM = (pd % 2) == 1;
-    logic [STAMP_W-1:0] slack;
-
     assign deadline[pd] = head[pd].deadline;
-    assign slack = deadline[pd] - next_stamp;
+    assign slack[pd] = deadline[pd] - next_stamp;
     assign rotated[pd] = PORT_W'(PORT) - rotation_q;
     assign live[pd] = (pending_q[pd] != '0);
-    assign late[pd] = UPSTREAM && slack[STAMP_W-1];
+    assign late[pd] = UPSTREAM && slack[pd][STAMP_W-1];
     assign compete[pd] = live[pd] && !late[pd] && !hold_i;
     assign drop[pd] = live[pd] && late[pd];
   end
 
-  // Keys are unique per port-direction, so the first PIPES ranks go to at
-  // most PIPES heads.
+  // Heads are ordered by their signed slack against the next stamp. A
+  // difference of two deadlines modulo 256 is no order once heads lie 128 or
+  // more cycles apart, and two heads could then share a rank and a pipeline.
   always_comb begin
     for (int i = 0; i < NPD; i++) begin
       rank[i] = '0;
       for (int j = 0; j < NPD; j++) begin
-        logic [STAMP_W-1:0] difference;
-        logic               ahead;
-        difference = deadline[j] - deadline[i];
-        if (difference == '0) begin
+        logic ahead;
+        if (slack[j] == slack[i]) begin
           if ((j % 2) != (i % 2)) begin
             ahead = (j % 2) == 1;
           end else begin
             ahead = rotated[j] < rotated[i];
           end
         end else begin
-          ahead = difference[STAMP_W-1];
+          ahead = $signed(slack[j]) < $signed(slack[i]);
         end
         if (j != i && compete[j] && ahead) begin
           rank[i] = rank[i] + 1'b1;

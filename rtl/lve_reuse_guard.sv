@@ -177,6 +177,44 @@ module lve_reuse_guard #(
   blocks_fit_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     update_i |-> {1'b0, index_i} < index_end_i);
+
+  // LAST USE
+  // The end of the last use of every slot is kept apart from the marks. The
+  // broadcast slots follow the unicast rows.
+  localparam int unsigned USES = 2 * CFG.onus + 2;
+  localparam int unsigned USE_W = $clog2(USES);
+
+  logic               used_q      [USES];
+  logic [ FCNT_W-1:0] used_frame_q[USES];
+  logic [  INDEX_W:0] used_end_q  [USES];
+  logic [  USE_W-1:0] use_row;
+
+  assign use_row = bcast_q ? USE_W'(2 * CFG.onus) + USE_W'(row_q[0]) : USE_W'(row_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < USES; i++) begin
+        used_q[i] <= 1'b0;
+      end
+    end else if (sweep_i) begin
+      used_q[USE_W'(sweep_row_i)] <= 1'b0;
+      if (wipe_d) begin
+        used_q[USES-2] <= 1'b0;
+        used_q[USES-1] <= 1'b0;
+      end
+    end else if (clear_i) begin
+      used_q[use_row] <= 1'b0;
+    end else if (update_i) begin
+      used_q[use_row]       <= 1'b1;
+      used_frame_q[use_row] <= fcnt_i;
+      used_end_q[use_row]   <= index_end_i;
+    end
+  end
+
+  reuse_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    read_q && ok_o && used_q[use_row] |-> fcnt_i > used_frame_q[use_row]
+      || (fcnt_i == used_frame_q[use_row] && {1'b0, index_i} >= used_end_q[use_row]));
 `endif
 
 endmodule

@@ -1,0 +1,314 @@
+// Proof that lve_combine sends no beat of an ACT_CRYPT fragment without its keystream block.
+`ifdef FORMAL
+module lve_combine_formal_check
+  import lve_pkg::*;
+#(
+    parameter lve_cfg_t CFG = LVE_CFG_DEFAULT,
+    parameter lve_dir_e DIR = DIR_DS
+) (
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic                beat_valid_i,
+    input lve_beat_t           beat_i,
+    input logic                dec_valid_i,
+    input lve_decision_t       dec_i,
+    input logic                ks_valid_i,
+    input logic [  RING_W-1:0] ks_slot_i,
+    input logic [ BLOCK_W-1:0] ks_i,
+    input logic                discard_valid_i,
+    input logic [  RING_W-1:0] discard_slot_i,
+    input logic                m_tready_i
+);
+
+  localparam bit DOWNSTREAM = (DIR == DIR_DS);
+  localparam int unsigned RING_DEPTH = DOWNSTREAM ? CFG.ds_ring_depth : CFG.us_ring_depth;
+  localparam int unsigned FIFO_DEPTH = DOWNSTREAM ? CFG.ds_fifo_depth : CFG.us_fifo_depth;
+  localparam int unsigned RING_PTR_W = $clog2(RING_DEPTH);
+  localparam int unsigned CREDIT_W = $clog2(FIFO_DEPTH + 1);
+
+  logic               m_tvalid;
+  logic [ DATA_W-1:0] m_tdata;
+  logic [ KEEP_W-1:0] m_tkeep;
+  logic               m_tlast;
+  lve_tuser_t         m_tuser;
+  logic               fifo_pop;
+  logic               record_free;
+  logic               ring_free;
+  logic               stat_valid;
+  lve_stat_ev_t       stat;
+
+  lve_combine #(
+      .CFG(CFG),
+      .DIR(DIR)
+  ) u_combine (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .stamp_i        ('0),
+      .beat_valid_i   (beat_valid_i),
+      .beat_i         (beat_i),
+      .dec_valid_i    (dec_valid_i),
+      .dec_i          (dec_i),
+      .ks_valid_i     (ks_valid_i),
+      .ks_slot_i      (ks_slot_i),
+      .ks_i           (ks_i),
+      .discard_valid_i(discard_valid_i),
+      .discard_slot_i (discard_slot_i),
+      .m_tvalid_o     (m_tvalid),
+      .m_tready_i     (m_tready_i),
+      .m_tdata_o      (m_tdata),
+      .m_tkeep_o      (m_tkeep),
+      .m_tlast_o      (m_tlast),
+      .m_tuser_o      (m_tuser),
+      .fifo_pop_o     (fifo_pop),
+      .record_free_o  (record_free),
+      .ring_free_o    (ring_free),
+      .stat_valid_o   (stat_valid),
+      .stat_o         (stat)
+  );
+
+  // KEYSTREAM PRESENCE
+  // A slot holds a block from its write until the unit returns it, and the
+  // returns come in slot order. A discarded slot holds none.
+  logic [RING_DEPTH-1:0] present_q;
+  logic [RING_DEPTH-1:0] discarded_q;
+  logic [RING_PTR_W-1:0] free_ptr_q;
+  logic [RING_PTR_W-1:0] consume_ptr_q;
+  logic                  consumed_present_q;  // the block the odd beat takes its half from
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      present_q          <= '0;
+      discarded_q        <= '0;
+      free_ptr_q         <= '0;
+      consume_ptr_q      <= '0;
+      consumed_present_q <= 1'b0;
+    end else begin
+      if (ring_free) begin
+        present_q[free_ptr_q]   <= 1'b0;
+        discarded_q[free_ptr_q] <= 1'b0;
+        free_ptr_q              <= free_ptr_q + 1'b1;
+      end
+      if (ks_valid_i) begin
+        present_q[RING_PTR_W'(ks_slot_i)] <= 1'b1;
+      end
+      if (discard_valid_i) begin
+        discarded_q[RING_PTR_W'(discard_slot_i)] <= 1'b1;
+      end
+      if (u_combine.consume) begin
+        consume_ptr_q      <= consume_ptr_q + 1'b1;
+        consumed_present_q <= present_q[consume_ptr_q];
+      end
+    end
+  end
+
+  // ENVIRONMENT
+  // Beats come as the intake sends them: a fragment opens with an even
+  // first beat, halves alternate until it ends, marks stand alone, only a
+  // US fragment is cut by a contract beat, and a beat is sent only against
+  // a FIFO credit. A block is written or discarded only in a slot that has
+  // been returned, and a DS block is never discarded.
+  logic       in_frag_q;
+  logic       odd_next_q;
+  logic [CREDIT_W-1:0] credits_used_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_frag_q      <= 1'b0;
+      odd_next_q     <= 1'b0;
+      credits_used_q <= '0;
+    end else begin
+      credits_used_q <= credits_used_q + CREDIT_W'(beat_valid_i) - CREDIT_W'(fifo_pop);
+      if (beat_valid_i && !beat_i.mark) begin
+        in_frag_q  <= !(beat_i.last || beat_i.len_err || beat_i.contract);
+        odd_next_q <= !beat_i.odd;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      if (beat_valid_i) begin
+        assume (32'(credits_used_q) < FIFO_DEPTH);
+        assume (!beat_i.contract || (DIR == DIR_US && in_frag_q));
+        if (beat_i.mark) begin
+          assume (!in_frag_q);
+        end else begin
+          assume (beat_i.first == !in_frag_q);
+          assume (beat_i.odd == (in_frag_q && odd_next_q));
+        end
+      end
+      if (ks_valid_i) begin
+        assume (32'(ks_slot_i) < RING_DEPTH);
+        assume (!present_q[RING_PTR_W'(ks_slot_i)] && !discarded_q[RING_PTR_W'(ks_slot_i)]);
+      end
+      if (discard_valid_i) begin
+        assume (DIR == DIR_US && 32'(discard_slot_i) < RING_DEPTH);
+        assume (!present_q[RING_PTR_W'(discard_slot_i)]
+            && !discarded_q[RING_PTR_W'(discard_slot_i)]);
+        assume (!ks_valid_i || ks_slot_i != discard_slot_i);
+      end
+    end
+  end
+
+  // PROPERTY
+  logic crypt_data;
+
+  assign crypt_data = u_combine.s1_advance && u_combine.emit_data
+      && u_combine.action == ACT_CRYPT;
+
+  crypt_keyed_a :
+  assert property (@(posedge clk_i) !rst_ni || !crypt_data
+      || (u_combine.beat.odd ? consumed_present_q : present_q[consume_ptr_q]));
+
+  // COVER
+  crypt_sent_c : cover property (@(posedge clk_i) rst_ni && crypt_data && u_combine.beat.odd);
+
+endmodule
+
+module lve_combine_formal
+  import lve_pkg::*;
+(
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic          [1:0] beat_valid_i,
+    input lve_beat_t           beat_i         [2],
+    input logic          [1:0] dec_valid_i,
+    input lve_decision_t       dec_i          [2],
+    input logic          [1:0] ks_valid_i,
+    input logic [ RING_W-1:0]  ks_slot_i      [2],
+    input logic [BLOCK_W-1:0]  ks_i           [2],
+    input logic                discard_valid_i,
+    input logic [ RING_W-1:0]  discard_slot_i,
+    input logic                m_tready_i
+);
+
+  // Smallest sizes the unit takes: two FIFO entries, ring slots and records,
+  // and a latency that leaves a release delay of two cycles.
+  localparam lve_cfg_t CFG = '{
+      ports: 1,
+      pipelines: 1,
+      onus: 2,
+      cls_rows: 256,
+      stash: 8,
+      latency: 6,
+      ds_fifo_depth: 2,
+      us_fifo_depth: 2,
+      ds_ring_depth: 2,
+      us_ring_depth: 2,
+      ds_records: 2,
+      us_records: 2,
+      ds_decisions: 2,
+      us_decisions: 2,
+      op_queue_depth: 2,
+      ds_backlog: 24
+  };
+
+  // RESET
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  always_comb begin
+    if (!started_q) assume (!rst_ni);
+  end
+
+  // DIRECTIONS
+  lve_combine_formal_check #(
+      .CFG(CFG),
+      .DIR(DIR_DS)
+  ) u_ds (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .beat_valid_i   (beat_valid_i[0]),
+      .beat_i         (beat_i[0]),
+      .dec_valid_i    (dec_valid_i[0]),
+      .dec_i          (dec_i[0]),
+      .ks_valid_i     (ks_valid_i[0]),
+      .ks_slot_i      (ks_slot_i[0]),
+      .ks_i           (ks_i[0]),
+      .discard_valid_i(1'b0),
+      .discard_slot_i ('0),
+      .m_tready_i     (m_tready_i)
+  );
+
+  lve_combine_formal_check #(
+      .CFG(CFG),
+      .DIR(DIR_US)
+  ) u_us (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .beat_valid_i   (beat_valid_i[1]),
+      .beat_i         (beat_i[1]),
+      .dec_valid_i    (dec_valid_i[1]),
+      .dec_i          (dec_i[1]),
+      .ks_valid_i     (ks_valid_i[1]),
+      .ks_slot_i      (ks_slot_i[1]),
+      .ks_i           (ks_i[1]),
+      .discard_valid_i(discard_valid_i),
+      .discard_slot_i (discard_slot_i),
+      .m_tready_i     (1'b1)
+  );
+
+endmodule
+`else
+
+// SIMULATION TWIN
+// The same property as a concurrent assertion, bound into every instance.
+module lve_combine_sva
+  import lve_pkg::*;
+#(
+    parameter int unsigned RING_DEPTH = 2,
+    parameter int unsigned RING_PTR_W = 1
+) (
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic                  ks_valid_i,
+    input logic [    RING_W-1:0] ks_slot_i,
+    input logic                  ring_free_o,
+    input logic                  consume,
+    input logic                  s1_advance,
+    input logic                  emit_data,
+    input lve_action_e           action,
+    input lve_beat_t             beat
+);
+
+  logic [RING_DEPTH-1:0] present_q;
+  logic [RING_PTR_W-1:0] free_ptr_q;
+  logic [RING_PTR_W-1:0] consume_ptr_q;
+  logic                  consumed_present_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      present_q          <= '0;
+      free_ptr_q         <= '0;
+      consume_ptr_q      <= '0;
+      consumed_present_q <= 1'b0;
+    end else begin
+      if (ring_free_o) begin
+        present_q[free_ptr_q] <= 1'b0;
+        free_ptr_q            <= free_ptr_q + 1'b1;
+      end
+      if (ks_valid_i) begin
+        present_q[RING_PTR_W'(ks_slot_i)] <= 1'b1;
+      end
+      if (consume) begin
+        consume_ptr_q      <= consume_ptr_q + 1'b1;
+        consumed_present_q <= present_q[consume_ptr_q];
+      end
+    end
+  end
+
+  crypt_keyed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_advance && emit_data && action == ACT_CRYPT |->
+      (beat.odd ? consumed_present_q : present_q[consume_ptr_q]));
+
+endmodule
+
+bind lve_combine lve_combine_sva #(
+    .RING_DEPTH(RING_DEPTH),
+    .RING_PTR_W(RING_PTR_W)
+) u_sva (
+    .*
+);
+`endif

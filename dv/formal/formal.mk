@@ -1,0 +1,5 @@
+FORMAL_JOBS += dv/formal/fifo.sby
+FORMAL_JOBS += dv/formal/intake_credit.sby
+FORMAL_JOBS += dv/formal/reuse_guard.sby
+FORMAL_JOBS += dv/formal/ks_sched.sby
+FORMAL_JOBS += dv/formal/combine.sby

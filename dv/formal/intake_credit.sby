@@ -1,0 +1,13 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top lve_intake_credit_formal lve_intake_credit.sv intake_credit.sv
+prep -top lve_intake_credit_formal
+
+[files]
+rtl/lve_intake_credit.sv
+dv/formal/intake_credit.sv
