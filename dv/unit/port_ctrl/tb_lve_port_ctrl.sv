@@ -478,6 +478,33 @@ module tb_lve_port_ctrl;
     end
   end
 
+  // COMMAND AGE
+  // A command goes ahead of queued ops only after CMD_WAIT cycles in the
+  // merge, and from then on no op is popped before it. The value repeats the
+  // merge's own constant.
+  localparam int unsigned CMD_WAIT = 8;
+  int cmd_waited;
+  int ops_queued;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_waited <= 0;
+      ops_queued <= 0;
+    end else begin
+      if (cmd_valid && cmd_ready && ops_queued != 0) begin
+        check(cmd_waited >= CMD_WAIT, $sformatf(
+              "command taken after %0d cycles ahead of %0d queued ops", cmd_waited, ops_queued));
+      end
+      if (cmd_valid && cmd_waited >= CMD_WAIT) begin
+        check(!ds_op_pop && !us_op_pop, $sformatf(
+              "op popped ahead of a command that waited %0d cycles", cmd_waited));
+      end
+      cmd_waited <= (cmd_valid && !cmd_ready) ? cmd_waited + 1 : 0;
+      ops_queued <= ops_queued + int'(ds_op_valid) + int'(us_op_valid) - int'(ds_op_pop)
+          - int'(us_op_pop);
+    end
+  end
+
   // OP DRIVERS
   // Each lane starts at most one op every two cycles and never has more ops
   // queued than the pipeline gave credits for. US follows the line, which
@@ -485,6 +512,8 @@ module tb_lve_port_ctrl;
   // takes 7 cycles and a mark 4.
   localparam int unsigned US_FRAG_GAP = 7;
   localparam int unsigned US_MARK_GAP = 4;
+
+  bit us_full_rate;  // US also starts an op every two cycles
 
   typedef struct {
     lve_op_t op;
@@ -544,7 +573,9 @@ module tb_lve_port_ctrl;
         us_op_valid = 1'b1;
         @(negedge clk);
         us_op_valid = 1'b0;
-        repeat ((p.op.kind == OP_FRAG) ? US_FRAG_GAP - 2 : US_MARK_GAP - 2) @(negedge clk);
+        if (!us_full_rate) begin
+          repeat ((p.op.kind == OP_FRAG) ? US_FRAG_GAP - 2 : US_MARK_GAP - 2) @(negedge clk);
+        end
       end
     end
   end
@@ -985,6 +1016,38 @@ module tb_lve_port_ctrl;
     drain();
   endtask
 
+  // Broadcast fragments of one slot follow each other from backed-up
+  // queues, so the second sees the first's mark only by forwarding.
+  task automatic broadcast_reuse();
+    load(0, 0, RES_OK, 1, 8);
+    load(0, 1, RES_OK, 1, 8);
+    frames(1010);
+    for (int k = 0; k < 40; k++) begin
+      frag(0, PID_CLEAR, 1010, 8 * k, 8, 0, 0);
+      frag(1, PID_CLEAR, 1010, 8 * k, 8, 0, 3);
+    end
+    for (int k = 0; k < 8; k++) begin
+      frag(0, PID_BCAST, 1010, 16 * k, 16, 0, 0, ERR_NONE, ERR_NONE, ACT_CRYPT);
+      frag(0, PID_BCAST, 1010, 16 * k, 16, 0, 0, ERR_NONE, ERR_REUSE, ACT_DROP);
+    end
+    drain();
+  endtask
+
+  // Both lanes start an op every two cycles, so one queue always holds an op
+  // and the command gets in only by its age.
+  task automatic commands_at_full_rate();
+    us_full_rate = 1;
+    frames(1020);
+    for (int k = 0; k < 40; k++) begin
+      frag(0, PID_CLEAR, 1020, 8 * k, 8, 0, 0);
+      frag(1, PID_CLEAR, 1020, 8 * k, 8, 0, 3);
+    end
+    repeat (12) @(negedge clk);
+    command(CMD_CLS_READ, RES_OK, 0, 0, 0, 0, 1, PID_ONU2);
+    drain();
+    us_full_rate = 0;
+  endtask
+
   // MAIN
   initial begin
     passed = 0;
@@ -997,6 +1060,7 @@ module tb_lve_port_ctrl;
     cmd = '0;
     want_result = ANY;
     zeroizing_m = 0;
+    us_full_rate = 0;
     count_valid_m = '{0, 0};
     clear_keys();
     us_policy = '0;
@@ -1025,6 +1089,8 @@ module tb_lve_port_ctrl;
     random_traffic(1500);
     busy_commands(3000);
     commands_under_load();
+    broadcast_reuse();
+    commands_at_full_rate();
     drain();
     check(rsp_queue.size() == 0, "responses missing");
     check(decisions_seen > 1000, $sformatf("only %0d decisions", decisions_seen));
