@@ -75,3 +75,7 @@ endef
 
 comma := ,
 space := $(subst ,, )
+
+# RANDOM START STATE
+# Registers and memories of the design start from random two-state values.
+SIM_RANDOM_INIT ?= --two-state=random:1 --two-state-module lve_top
