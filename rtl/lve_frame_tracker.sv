@@ -178,7 +178,7 @@ module lve_frame_tracker
   assert property (@(posedge clk_i) disable iff (!rst_ni) (prev_end_q & ALIGN_MASK) == '0);
 
   ds_no_burst_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !US |-> !burst_open_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) US || !burst_open_q);
 `endif
 
 endmodule

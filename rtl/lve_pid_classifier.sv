@@ -479,7 +479,7 @@ module lve_pid_classifier #(
 
   response_latency_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_valid_i |-> ##CLS_LATENCY rsp_valid_o);
+    rst_ni && req_valid_i |-> ##CLS_LATENCY rsp_valid_o);
 
   response_cause_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o |-> $past(
