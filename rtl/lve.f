@@ -2,8 +2,10 @@ lve_pkg.sv
 lve_aes_pipe.sv
 lve_aes_round.sv
 lve_aes_sbox.sv
+lve_apb_regs.sv
 lve_cb_gen.sv
 lve_combine.sv
+lve_err_stats.sv
 lve_fifo.sv
 lve_frame_tracker.sv
 lve_intake.sv
@@ -17,4 +19,6 @@ lve_ram_1r1w.sv
 lve_ram_1rw.sv
 lve_reset_sync.sv
 lve_reuse_guard.sv
+lve_selftest.sv
 lve_switch_sched.sv
+lve_top.sv

@@ -8,3 +8,4 @@ lint_off -rule UNUSEDPARAM -file "*rtl/lve_pkg.sv"
 // logic uses it as a synchronous reset.
 lint_off -rule SYNCASYNCNET -file "*rtl/*" -match "*'rst_ni'*"
 lint_off -rule SYNCASYNCNET -file "*syn/lve_top_layout.sv" -match "*'rst_ni'*"
+lint_off -rule SYNCASYNCNET -file "*dv/lint/lve_top_smoke.sv" -match "*'rst_ni'*"

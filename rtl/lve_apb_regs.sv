@@ -1,0 +1,483 @@
+// APB4 registers, command issue and interrupt status of the engine.
+module lve_apb_regs
+  import lve_pkg::*;
+#(
+    parameter lve_cfg_t CFG = LVE_CFG_DEFAULT,
+    localparam int unsigned PORT_SEL_W = 3,
+    localparam int unsigned CLS_W = $bits(lve_err_e)
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           psel_i,
+    input  logic                           penable_i,
+    input  logic                           pwrite_i,
+    input  logic         [           11:0] paddr_i,
+    input  logic         [           31:0] pwdata_i,
+    input  logic         [            3:0] pstrb_i,
+    input  logic         [            2:0] pprot_i,
+    output logic         [           31:0] prdata_o,
+    output logic                           pready_o,
+    output logic                           pslverr_o,
+    input  logic                           ready_i,
+    input  logic                           selftest_done_i,
+    input  logic                           selftest_fail_i,
+    input  logic                           zeroizing_i,
+    output logic         [FRAME_LEN_W-1:0] frame_len_ds_o,
+    output logic         [FRAME_LEN_W-1:0] frame_len_us_o,
+    output logic         [NUM_CLASSES-1:0] us_policy_o,
+    output logic         [  CFG.ports-1:0] cmd_valid_o,
+    output lve_cmd_t                       cmd_o,
+    input  logic         [  CFG.ports-1:0] cmd_ready_i,
+    input  logic         [  CFG.ports-1:0] rsp_valid_i,
+    input  lve_cmd_rsp_t                   rsp_i          [    CFG.ports],
+    input  logic         [     STAT_W-1:0] issued_i       [CFG.pipelines],
+    output logic                           cnt_snap_o,
+    output lve_pd_t                        cnt_pd_o,
+    output logic         [      CLS_W-1:0] cnt_cls_o,
+    input  logic         [     STAT_W-1:0] cnt_frags_i,
+    input  logic         [     STAT_W-1:0] cnt_bytes_i,
+    input  logic         [NUM_CLASSES-1:1] counted_i,
+    output logic                           irq_o
+);
+
+  // ADDRESS MAP
+  localparam logic [11:0] ADDR_ID = 12'h000;
+  localparam logic [11:0] ADDR_VERSION = 12'h004;
+  localparam logic [11:0] ADDR_CONFIG = 12'h008;
+  localparam logic [11:0] ADDR_STATUS = 12'h00C;
+  localparam logic [11:0] ADDR_FRAME_LEN_DS = 12'h010;
+  localparam logic [11:0] ADDR_FRAME_LEN_US = 12'h014;
+  localparam logic [11:0] ADDR_GRACE = 12'h018;
+  localparam logic [11:0] ADDR_US_POLICY = 12'h01C;
+  localparam logic [11:0] ADDR_IRQ_STATUS = 12'h020;
+  localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h024;
+  localparam logic [11:0] ADDR_CMD = 12'h030;
+  localparam logic [11:0] ADDR_CMD_STATUS = 12'h034;
+  localparam logic [11:0] ADDR_CMD_PORT_ID = 12'h038;
+  localparam logic [11:0] ADDR_CMD_ENTRY = 12'h03C;
+  localparam logic [11:0] ADDR_CMD_FRAME_LO = 12'h040;
+  localparam logic [11:0] ADDR_CMD_FRAME_HI = 12'h044;
+  localparam logic [11:0] ADDR_CMD_READ = 12'h048;
+  localparam logic [11:0] ADDR_KEY0 = 12'h050;
+  localparam logic [11:0] ADDR_KEY1 = 12'h054;
+  localparam logic [11:0] ADDR_KEY2 = 12'h058;
+  localparam logic [11:0] ADDR_KEY3 = 12'h05C;
+  localparam logic [11:0] ADDR_SNAP = 12'h060;
+  localparam logic [11:0] ADDR_SNAP_CYCLES_LO = 12'h064;
+  localparam logic [11:0] ADDR_SNAP_CYCLES_HI = 12'h068;
+  localparam logic [11:0] ADDR_PIPE_BASE = 12'h070;
+  localparam logic [11:0] ADDR_CNT_SEL = 12'h0A0;
+  localparam logic [11:0] ADDR_CNT_FRAGS_LO = 12'h0A4;
+  localparam logic [11:0] ADDR_CNT_FRAGS_HI = 12'h0A8;
+  localparam logic [11:0] ADDR_CNT_BYTES_LO = 12'h0AC;
+  localparam logic [11:0] ADDR_CNT_BYTES_HI = 12'h0B0;
+
+  localparam int unsigned PIPE_STRIDE = 8;
+  localparam logic [11:0] PIPE_SPAN = 12'(PIPE_STRIDE * MAX_PIPELINES);
+
+  // CONSTANTS
+  localparam logic [31:0] ID_VALUE = 32'h4C56_4530;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [FRAME_LEN_W-1:0] FRAME_LEN_RESET = FRAME_LEN_W'(MAX_FRAME_LEN);
+  localparam logic [GRACE_W-1:0] GRACE_RESET = GRACE_W'(1);
+  localparam int unsigned KEY_WORDS = KEY_W / 32;
+  localparam int unsigned IRQ_SELFTEST = 12;
+  localparam int unsigned IRQ_CMD_DONE = 13;
+  localparam int unsigned IRQ_W = IRQ_CMD_DONE + 1;
+  localparam int unsigned POLICY_LO = int'(ERR_HEADER);
+  localparam int unsigned POLICY_HI = int'(ERR_REUSE);
+  localparam int unsigned HI_W = STAT_W - 32;
+
+  // ACCESS
+  logic access;
+  logic write;
+
+  // PREADY follows the synchronized reset. Every register is still in reset
+  // while it is low, so the access decode does not need to look at it.
+  assign pready_o = rst_ni;
+  assign access   = psel_i && penable_i;
+  assign write    = access && pwrite_i;
+
+  // STATE
+  logic [FRAME_LEN_W-1:0] frame_len_ds_q;
+  logic [FRAME_LEN_W-1:0] frame_len_us_q;
+  logic [GRACE_W-1:0] grace_q;
+  logic [POLICY_HI:POLICY_LO] policy_q;
+  logic [IRQ_W-1:1] irq_status_q;
+  logic [IRQ_W-1:1] irq_enable_q;
+  logic [PORT_ID_W-1:0] arg_port_id_q;
+  logic [ONU_W-1:0] arg_onu_q;
+  logic arg_bcast_q;
+  logic arg_encrypt_q;
+  logic arg_slot_q;
+  logic [FCNT_W-1:0] arg_frame_q;
+  logic [31:0] key_q[KEY_WORDS];
+  logic [CFG.ports-1:0] cmd_valid_q;
+  lve_cmd_t cmd_q;
+  logic [PORT_SEL_W-1:0] cmd_port_q;
+  logic cmd_busy_q;
+  logic cmd_done_q;
+  lve_result_e cmd_result_q;
+  logic [31:0] read_word_q;
+  logic [STAT_W-1:0] cycles_q;
+  logic [STAT_W-1:0] snap_cycles_q;
+  logic [STAT_W-1:0] snap_pipe_q[CFG.pipelines];
+  logic [7:0] cnt_sel_q;
+  logic cnt_snap_q;
+  logic selftest_fail_q;
+
+  // DECODE
+  logic [31:0] read_data;
+  logic mapped;
+  logic writable;
+  logic [11:0] pipe_offset;
+  logic [1:0] pipe_index;
+  logic [31:0] pipe_word;
+
+  assign pipe_offset = paddr_i - ADDR_PIPE_BASE;
+  assign pipe_index  = pipe_offset[4:3];
+
+  always_comb begin
+    pipe_word = '0;
+    for (int pipe = 0; pipe < int'(CFG.pipelines); pipe++) begin
+      if (pipe_index == 2'(pipe)) begin
+        pipe_word = pipe_offset[2] ? 32'(snap_pipe_q[pipe][STAT_W-1:32]) : snap_pipe_q[pipe][31:0];
+      end
+    end
+  end
+
+  always_comb begin
+    read_data = '0;
+    mapped    = 1'b1;
+    writable  = 1'b0;
+    unique case (paddr_i)
+      ADDR_ID: read_data = ID_VALUE;
+      ADDR_VERSION: read_data = VERSION_VALUE;
+      ADDR_CONFIG: read_data = {24'd0, 4'(CFG.pipelines), 4'(CFG.ports)};
+      ADDR_STATUS:
+      read_data = {27'd0, zeroizing_i, cmd_busy_q, selftest_fail_i, selftest_done_i, ready_i};
+      ADDR_FRAME_LEN_DS: begin
+        read_data = 32'(frame_len_ds_q);
+        writable  = 1'b1;
+      end
+      ADDR_FRAME_LEN_US: begin
+        read_data = 32'(frame_len_us_q);
+        writable  = 1'b1;
+      end
+      ADDR_GRACE: begin
+        read_data = 32'(grace_q);
+        writable  = 1'b1;
+      end
+      ADDR_US_POLICY: begin
+        read_data[POLICY_HI:POLICY_LO] = policy_q;
+        writable = 1'b1;
+      end
+      ADDR_IRQ_STATUS: begin
+        read_data[IRQ_W-1:1] = irq_status_q;
+        writable = 1'b1;
+      end
+      ADDR_IRQ_ENABLE: begin
+        read_data[IRQ_W-1:1] = irq_enable_q;
+        writable = 1'b1;
+      end
+      ADDR_CMD: writable = 1'b1;
+      ADDR_CMD_STATUS: read_data = {20'd0, cmd_result_q, 6'd0, cmd_done_q, cmd_busy_q};
+      ADDR_CMD_PORT_ID: begin
+        read_data = 32'(arg_port_id_q);
+        writable  = 1'b1;
+      end
+      ADDR_CMD_ENTRY: begin
+        read_data = {19'd0, arg_slot_q, 2'd0, arg_encrypt_q, arg_bcast_q, 1'b0, arg_onu_q};
+        writable  = 1'b1;
+      end
+      ADDR_CMD_FRAME_LO: begin
+        read_data = arg_frame_q[31:0];
+        writable  = 1'b1;
+      end
+      ADDR_CMD_FRAME_HI: begin
+        read_data = 32'(arg_frame_q[FCNT_W-1:32]);
+        writable  = 1'b1;
+      end
+      ADDR_CMD_READ: read_data = read_word_q;
+      ADDR_KEY0, ADDR_KEY1, ADDR_KEY2, ADDR_KEY3: writable = 1'b1;
+      ADDR_SNAP: writable = 1'b1;
+      ADDR_SNAP_CYCLES_LO: read_data = snap_cycles_q[31:0];
+      ADDR_SNAP_CYCLES_HI: read_data = 32'(snap_cycles_q[STAT_W-1:32]);
+      ADDR_CNT_SEL: begin
+        read_data = 32'(cnt_sel_q);
+        writable  = 1'b1;
+      end
+      ADDR_CNT_FRAGS_LO: read_data = cnt_frags_i[31:0];
+      ADDR_CNT_FRAGS_HI: read_data = 32'(cnt_frags_i[STAT_W-1:32]);
+      ADDR_CNT_BYTES_LO: read_data = cnt_bytes_i[31:0];
+      ADDR_CNT_BYTES_HI: read_data = 32'(cnt_bytes_i[STAT_W-1:32]);
+      default: begin
+        // Pipeline counters of absent pipelines are mapped and read zero.
+        if ((pipe_offset < PIPE_SPAN) && (pipe_offset[1:0] == 2'd0)) begin
+          read_data = pipe_word;
+        end else begin
+          mapped = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  // ERRORS
+  logic cmd_hit;
+  logic key_hit;
+  logic key_allowed;
+  logic write_error;
+  logic write_ok;
+
+  assign cmd_hit = (paddr_i == ADDR_CMD);
+  assign key_hit = (paddr_i[11:4] == ADDR_KEY0[11:4]) && (paddr_i[1:0] == 2'd0);
+  assign key_allowed = pprot_i[0] && !pprot_i[1];
+
+  assign write_error = !mapped || !writable || (pstrb_i != 4'hF)
+                     || (cmd_hit && (cmd_busy_q || !ready_i))
+                     || (key_hit && !key_allowed);
+
+  assign write_ok = write && !write_error;
+  assign pslverr_o = pready_o && access && (pwrite_i ? write_error : !mapped);
+  assign prdata_o = (pready_o && access && !pwrite_i) ? read_data : '0;
+
+  // CONFIGURATION REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_len_ds_q <= FRAME_LEN_RESET;
+      frame_len_us_q <= FRAME_LEN_RESET;
+      grace_q        <= GRACE_RESET;
+      policy_q       <= '0;
+      irq_enable_q   <= '0;
+      arg_port_id_q  <= '0;
+      arg_onu_q      <= '0;
+      arg_bcast_q    <= 1'b0;
+      arg_encrypt_q  <= 1'b0;
+      arg_slot_q     <= 1'b0;
+      arg_frame_q    <= '0;
+      cnt_sel_q      <= '0;
+    end else if (write_ok) begin
+      unique case (paddr_i)
+        ADDR_FRAME_LEN_DS: frame_len_ds_q <= pwdata_i[FRAME_LEN_W-1:0];
+        ADDR_FRAME_LEN_US: frame_len_us_q <= pwdata_i[FRAME_LEN_W-1:0];
+        ADDR_GRACE:        grace_q <= pwdata_i[GRACE_W-1:0];
+        ADDR_US_POLICY:    policy_q <= pwdata_i[POLICY_HI:POLICY_LO];
+        ADDR_IRQ_ENABLE:   irq_enable_q <= pwdata_i[IRQ_W-1:1];
+        ADDR_CMD_PORT_ID:  arg_port_id_q <= pwdata_i[PORT_ID_W-1:0];
+        ADDR_CMD_ENTRY: begin
+          arg_onu_q     <= pwdata_i[ONU_W-1:0];
+          arg_bcast_q   <= pwdata_i[8];
+          arg_encrypt_q <= pwdata_i[9];
+          arg_slot_q    <= pwdata_i[12];
+        end
+        ADDR_CMD_FRAME_LO: arg_frame_q[31:0] <= pwdata_i;
+        ADDR_CMD_FRAME_HI: arg_frame_q[FCNT_W-1:32] <= pwdata_i[HI_W-1:0];
+        ADDR_CNT_SEL:      cnt_sel_q <= pwdata_i[7:0];
+        default:           ;
+      endcase
+    end
+  end
+
+  assign frame_len_ds_o = frame_len_ds_q;
+  assign frame_len_us_o = frame_len_us_q;
+
+  always_comb begin
+    us_policy_o = '0;
+    us_policy_o[POLICY_HI:POLICY_LO] = policy_q;
+  end
+
+  // COMMAND START
+  lve_cmd_op_e start_op;
+  logic [PORT_SEL_W-1:0] start_port;
+  logic start_bad;
+  logic cmd_start;
+  logic rsp_hit;
+  logic key_clear;
+  lve_cmd_rsp_t rsp_selected;
+
+  assign start_op = lve_cmd_op_e'(pwdata_i[3:0]);
+  assign start_port = pwdata_i[10:8];
+  assign start_bad = (32'(start_port) >= CFG.ports) || (start_op == CMD_NOP)
+                   || (32'(start_op) > 32'(CMD_ZEROIZE));
+  assign cmd_start = write_ok && cmd_hit;
+
+  always_comb begin
+    rsp_selected = '0;
+    for (int port = 0; port < int'(CFG.ports); port++) begin
+      if (cmd_port_q == PORT_SEL_W'(port)) begin
+        rsp_selected = rsp_selected | rsp_i[port];
+      end
+    end
+  end
+
+  assign rsp_hit = cmd_busy_q && ((rsp_valid_i & (CFG.ports'(1) << cmd_port_q)) != '0);
+
+  // The key words are wiped when a key load ends, whatever its result, and the wipe wins
+  // over a key write in the same cycle.
+  assign key_clear = (rsp_hit && (cmd_q.op == CMD_KEY_LOAD))
+                   || (cmd_start && start_bad && (start_op == CMD_KEY_LOAD));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_valid_q  <= '0;
+      cmd_q        <= '0;
+      cmd_port_q   <= '0;
+      cmd_busy_q   <= 1'b0;
+      cmd_done_q   <= 1'b0;
+      cmd_result_q <= RES_OK;
+      read_word_q  <= '0;
+    end else begin
+      cmd_valid_q <= cmd_valid_q & ~cmd_ready_i;
+
+      if (cmd_start) begin
+        cmd_done_q <= 1'b0;
+        cmd_port_q <= start_port;
+        if (start_bad) begin
+          cmd_done_q   <= 1'b1;
+          cmd_result_q <= RES_BAD_ARG;
+        end else begin
+          cmd_busy_q    <= 1'b1;
+          cmd_valid_q   <= CFG.ports'(1) << start_port;
+          cmd_q.op      <= start_op;
+          cmd_q.port_id <= arg_port_id_q;
+          cmd_q.onu     <= arg_onu_q;
+          cmd_q.bcast   <= arg_bcast_q;
+          cmd_q.encrypt <= arg_encrypt_q;
+          cmd_q.slot    <= arg_slot_q;
+          cmd_q.key     <= {key_q[0], key_q[1], key_q[2], key_q[3]};
+          cmd_q.frame   <= arg_frame_q;
+          cmd_q.grace   <= grace_q;
+        end
+      end
+
+      if (rsp_hit) begin
+        cmd_busy_q   <= 1'b0;
+        cmd_done_q   <= 1'b1;
+        cmd_result_q <= rsp_selected.result;
+        cmd_q.key    <= '0;
+        if (cmd_q.op == CMD_CLS_READ) begin
+          read_word_q <= {
+            rsp_selected.row,
+            5'd0,
+            rsp_selected.in_stash,
+            rsp_selected.way,
+            5'd0,
+            rsp_selected.entry.valid,
+            rsp_selected.entry.encrypt,
+            rsp_selected.entry.bcast,
+            1'b0,
+            rsp_selected.entry.onu
+          };
+        end
+      end
+    end
+  end
+
+  assign cmd_valid_o = cmd_valid_q;
+  assign cmd_o       = cmd_q;
+
+  // KEY WORDS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int word = 0; word < int'(KEY_WORDS); word++) begin
+        key_q[word] <= '0;
+      end
+    end else if (key_clear) begin
+      for (int word = 0; word < int'(KEY_WORDS); word++) begin
+        key_q[word] <= '0;
+      end
+    end else if (write_ok && key_hit) begin
+      key_q[paddr_i[3:2]] <= pwdata_i;
+    end
+  end
+
+  // INTERRUPTS
+  logic [IRQ_W-1:1] irq_set;
+  logic [IRQ_W-1:1] irq_clear;
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_SELFTEST-1:1] = counted_i[IRQ_SELFTEST-1:1];
+    irq_set[IRQ_SELFTEST] = selftest_fail_i && !selftest_fail_q;
+    irq_set[IRQ_CMD_DONE] = rsp_hit || (cmd_start && start_bad);
+  end
+
+  assign irq_clear = (write_ok && (paddr_i == ADDR_IRQ_STATUS)) ? pwdata_i[IRQ_W-1:1] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q    <= '0;
+      selftest_fail_q <= 1'b0;
+    end else begin
+      irq_status_q    <= (irq_status_q & ~irq_clear) | irq_set;
+      selftest_fail_q <= selftest_fail_i;
+    end
+  end
+
+  assign irq_o = |(irq_status_q & irq_enable_q);
+
+  // SNAPSHOTS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycles_q      <= '0;
+      snap_cycles_q <= '0;
+      for (int pipe = 0; pipe < int'(CFG.pipelines); pipe++) begin
+        snap_pipe_q[pipe] <= '0;
+      end
+    end else begin
+      cycles_q <= cycles_q + 1'b1;
+      if (write_ok && (paddr_i == ADDR_SNAP)) begin
+        snap_cycles_q <= cycles_q;
+        snap_pipe_q   <= issued_i;
+      end
+    end
+  end
+
+  // The counter copy is requested a cycle after the CNT_SEL write, which is
+  // still ahead of the earliest read that can follow it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_snap_q <= 1'b0;
+    end else begin
+      cnt_snap_q <= write_ok && (paddr_i == ADDR_CNT_SEL);
+    end
+  end
+
+  assign cnt_snap_o = cnt_snap_q;
+  assign cnt_pd_o   = cnt_sel_q[7:4];
+  assign cnt_cls_o  = cnt_sel_q[3:0];
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  cmd_one_port_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cmd_valid_q));
+
+  cmd_valid_busy_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (cmd_valid_q != '0) |-> cmd_busy_q);
+
+  cmd_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((cmd_valid_q & ~cmd_ready_i) != '0) |=> (cmd_valid_q == $past(
+      cmd_valid_q
+  )) && (cmd_q == $past(
+      cmd_q
+  )));
+
+  rsp_expected_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rsp_valid_i != '0) |-> cmd_busy_q && (rsp_valid_i == (CFG.ports'(1) << cmd_port_q)));
+
+  apb_enable_in_access_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) penable_i |-> psel_i);
+
+  apb_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    psel_i && !penable_i |=> penable_i && $stable(
+      {paddr_i, pwrite_i, pwdata_i, pstrb_i, pprot_i}
+  ));
+
+  busy_or_done_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(cmd_busy_q && cmd_done_q));
+`endif
+
+endmodule
