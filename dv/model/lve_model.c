@@ -1,0 +1,796 @@
+#include "lve_model.h"
+
+#include <openssl/evp.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "lve_regs.h"
+
+#define MAX_PORTS      8
+#define WAYS           4
+#define ROWS           256
+#define ROW_ENTRIES    2
+#define STASH          8
+#define ONUS           128
+#define CONTEXTS       (ONUS + 1)
+#define BCAST_CONTEXT  ONUS
+#define FCNT_MASK      0xFFFFFFFFFFFFull
+#define HW_INDEX_LIMIT 32768u
+
+static const uint8_t h3_table[WAYS][16] = {
+    {0x3a, 0xc5, 0x71, 0x9e, 0x2d, 0xb4, 0x58, 0xe7, 0x16, 0xab, 0x4f, 0xd2, 0x83, 0x6c, 0xf9, 0x25},
+    {0xd1, 0x4b, 0xa6, 0x1f, 0xe8, 0x73, 0x9c, 0x35, 0xca, 0x57, 0x2e, 0xb9, 0x64, 0xf3, 0x08, 0x8d},
+    {0x6f, 0xb2, 0x19, 0xc4, 0x7d, 0x26, 0xe1, 0x5a, 0xa3, 0x3e, 0xd5, 0x48, 0x97, 0x0b, 0x7c, 0xf6},
+    {0x94, 0x2f, 0xdb, 0x63, 0x0e, 0xc7, 0x35, 0xa8, 0x51, 0xec, 0x8a, 0x1d, 0xbf, 0x42, 0xe5, 0x79},
+};
+
+/* DESCRIPTOR AND MARK FIELDS */
+#define DESC_PORT_ID(u)   ((uint32_t)((u) & 0xFFFF))
+#define DESC_LENGTH(u)    ((uint32_t)(((u) >> 16) & 0x3FFF))
+#define DESC_OFFSET(u)    ((uint32_t)(((u) >> 30) & 0x3FFFF))
+#define DESC_KEY_INDEX(u) ((int)(((u) >> 49) & 0x3))
+#define DESC_HDR_ERR(u)   ((int)(((u) >> 51) & 0x1))
+#define DESC_FCNT_LOW(u)  ((int)(((u) >> 52) & 0xF))
+#define DESC_HEAD_MASK    0x00FFFFFFFFFFFFFFull
+#define DESC_KEY_CLEAR    (~(0x3ull << 49))
+#define MARK_IS_BURST(u)  ((int)(((u) >> 63) & 0x1))
+#define MARK_FCNT(u)      ((u) & FCNT_MASK)
+#define BURST_OFFSET(u)   ((uint32_t)((u) & 0x3FFFF))
+#define BURST_LENGTH(u)   ((uint32_t)(((u) >> 18) & 0x3FFFF))
+#define BURST_ONU(u)      ((int)(((u) >> 36) & 0x7F))
+
+typedef struct {
+  int valid;
+  int port_id;
+  int onu;
+  int bcast;
+  int encrypt;
+} entry_t;
+
+typedef struct {
+  int valid;
+  uint64_t frame;
+  uint32_t index;
+} mark_t;
+
+typedef struct {
+  int valid;
+  int fresh;
+  uint8_t key[16];
+  mark_t high_water[2];
+} slot_t;
+
+typedef struct {
+  int active[2];
+  int record;
+  int target;
+  int taken[2];
+  uint64_t frame;
+  uint64_t end;
+} context_t;
+
+enum { ACT_CLEAR, ACT_CRYPT, ACT_DROP, ACT_FLAG };
+
+typedef struct {
+  /* frame tracker */
+  int seen;
+  int confirmed;
+  int skip;
+  uint64_t cur;
+  uint64_t seq;
+  uint32_t frame_len;
+  uint32_t prev_end;
+
+  /* burst window */
+  int burst_good;
+  uint32_t burst_offset;
+  uint32_t burst_length;
+  int burst_onu;
+  uint32_t burst_prev_end;
+
+  /* packet in progress */
+  int in_packet;
+  int action;
+  int cls;
+  int length_rule;
+  int skipping;
+  int beat;
+  int beats;
+  int last_keep;
+  uint64_t desc;
+  uint8_t key[16];
+  uint64_t fcnt;
+  uint32_t index0;
+  int ks_block;
+  uint8_t keystream[16];
+  uint64_t sent;
+  uint64_t dropped;
+
+  uint64_t frags[LVE_CLASSES];
+  uint64_t bytes[LVE_CLASSES];
+} pd_t;
+
+typedef struct {
+  entry_t ways[WAYS][ROWS][ROW_ENTRIES];
+  entry_t stash[STASH];
+  slot_t slots[CONTEXTS][2];
+  context_t contexts[CONTEXTS];
+  int confirmed_valid[2];
+  uint64_t confirmed[2];
+  pd_t pd[2];
+} port_t;
+
+typedef struct {
+  uint8_t key[16];
+} retired_t;
+
+static port_t *ports_state;
+static int num_ports = 1;
+static int engine_ready;
+static uint32_t reg_frame_len[2];
+static uint32_t reg_grace;
+static uint32_t reg_policy;
+static retired_t *retired;
+static size_t retired_count;
+static size_t retired_size;
+static uint64_t *used_blocks;
+static size_t used_size;
+static size_t used_count;
+static int violations;
+
+/* PRIMITIVES */
+int lve_model_aes(const uint32_t *key, const uint32_t *block, uint32_t *cipher);
+
+static void words_to_bytes(const uint32_t *words, uint8_t *bytes) {
+  for (int index = 0; index < 16; index++) {
+    int bit = 127 - 8 * index;
+    bytes[index] = (uint8_t)(words[bit / 32] >> (bit % 32 - 7));
+  }
+}
+
+static void bytes_to_words(const uint8_t *bytes, uint32_t *words) {
+  memset(words, 0, 16);
+  for (int index = 0; index < 16; index++) {
+    int bit = 127 - 8 * index;
+    words[bit / 32] |= (uint32_t)bytes[index] << (bit % 32 - 7);
+  }
+}
+
+static int aes_bytes(const uint8_t *key, const uint8_t *block, uint8_t *cipher) {
+  static EVP_CIPHER_CTX *context;
+  static uint8_t current_key[16];
+  static int keyed;
+  uint8_t out[32];
+  int length = 0;
+
+  if (context == NULL) {
+    context = EVP_CIPHER_CTX_new();
+    if (context == NULL) return 1;
+  }
+  if (!keyed || memcmp(current_key, key, 16) != 0) {
+    if (EVP_EncryptInit_ex(context, EVP_aes_128_ecb(), NULL, key, NULL) != 1) return 1;
+    if (EVP_CIPHER_CTX_set_padding(context, 0) != 1) return 1;
+    memcpy(current_key, key, 16);
+    keyed = 1;
+  }
+  if (EVP_EncryptUpdate(context, out, &length, block, 16) != 1 || length != 16) return 1;
+  memcpy(cipher, out, 16);
+  return 0;
+}
+
+int lve_model_aes(const uint32_t *key, const uint32_t *block, uint32_t *cipher) {
+  uint8_t key_bytes[16];
+  uint8_t block_bytes[16];
+  uint8_t cipher_bytes[16];
+
+  words_to_bytes(key, key_bytes);
+  words_to_bytes(block, block_bytes);
+  if (aes_bytes(key_bytes, block_bytes, cipher_bytes) != 0) return 1;
+  bytes_to_words(cipher_bytes, cipher);
+  return 0;
+}
+
+static void counter_block_bytes(int dir, uint64_t fcnt, uint32_t index, uint8_t *block) {
+  memset(block, 0, 16);
+  block[0] = (uint8_t)(dir ? 0x80 : 0x00);
+  for (int byte = 0; byte < 6; byte++) block[7 + byte] = (uint8_t)(fcnt >> (40 - 8 * byte));
+  block[13] = (uint8_t)(index >> 16);
+  block[14] = (uint8_t)(index >> 8);
+  block[15] = (uint8_t)index;
+}
+
+void lve_model_counter_block(int dir, uint64_t fcnt, uint32_t index, uint32_t *block) {
+  uint8_t bytes[16];
+  counter_block_bytes(dir, fcnt & FCNT_MASK, index & 0xFFFFFF, bytes);
+  bytes_to_words(bytes, block);
+}
+
+int lve_model_h3(int way, int port_id) {
+  int row = 0;
+  for (int bit = 0; bit < 16; bit++)
+    if ((port_id >> bit) & 1) row ^= h3_table[way][bit];
+  return row;
+}
+
+/* REUSE TRACKING */
+static uint64_t block_fingerprint(const uint8_t *key, const uint8_t *block) {
+  uint64_t hash = 0xcbf29ce484222325ull;
+  for (int index = 0; index < 16; index++) hash = (hash ^ key[index]) * 0x100000001b3ull;
+  for (int index = 0; index < 16; index++) hash = (hash ^ block[index]) * 0x100000001b3ull;
+  hash ^= hash >> 31;
+  return hash | 1;
+}
+
+static int record_block(uint64_t fingerprint) {
+  if (2 * (used_count + 1) > used_size) {
+    size_t old_size = used_size;
+    uint64_t *old = used_blocks;
+    used_size = used_size ? 2 * used_size : 1u << 16;
+    used_blocks = (uint64_t *)calloc(used_size, sizeof(uint64_t));
+    used_count = 0;
+    for (size_t index = 0; index < old_size; index++)
+      if (old[index]) record_block(old[index]);
+    free(old);
+  }
+  size_t position = fingerprint & (used_size - 1);
+  while (used_blocks[position]) {
+    if (used_blocks[position] == fingerprint) return 1;
+    position = (position + 1) & (used_size - 1);
+  }
+  used_blocks[position] = fingerprint;
+  used_count++;
+  return 0;
+}
+
+static void retire_key(const uint8_t *key) {
+  if (retired_count == retired_size) {
+    retired_size = retired_size ? 2 * retired_size : 64;
+    retired = (retired_t *)realloc(retired, retired_size * sizeof(retired_t));
+  }
+  memcpy(retired[retired_count++].key, key, 16);
+}
+
+static int key_retired(const uint8_t *key) {
+  for (size_t index = 0; index < retired_count; index++)
+    if (memcmp(retired[index].key, key, 16) == 0) return 1;
+  return 0;
+}
+
+/* STATE */
+void lve_model_init(int ports) {
+  num_ports = ports < 1 ? 1 : (ports > MAX_PORTS ? MAX_PORTS : ports);
+  lve_model_reset();
+}
+
+void lve_model_reset(void) {
+  if (ports_state == NULL) ports_state = (port_t *)calloc(MAX_PORTS, sizeof(port_t));
+  memset(ports_state, 0, MAX_PORTS * sizeof(port_t));
+  reg_frame_len[0] = reg_frame_len[1] = LVE_FRAME_LEN_RESET;
+  reg_grace = LVE_GRACE_RESET;
+  reg_policy = 0;
+  engine_ready = 0;
+  for (int port = 0; port < MAX_PORTS; port++)
+    for (int dir = 0; dir < 2; dir++) ports_state[port].pd[dir].frame_len = LVE_FRAME_LEN_RESET;
+}
+
+void lve_model_set_ready(int ready) { engine_ready = ready != 0; }
+
+void lve_model_write(int address, int data) {
+  uint32_t value = (uint32_t)data;
+  switch ((uint32_t)address) {
+    case LVE_FRAME_LEN_DS: reg_frame_len[0] = value & LVE_FRAME_LEN_MASK; break;
+    case LVE_FRAME_LEN_US: reg_frame_len[1] = value & LVE_FRAME_LEN_MASK; break;
+    case LVE_GRACE: reg_grace = value & LVE_GRACE_MASK; break;
+    case LVE_US_POLICY: reg_policy = value & LVE_US_POLICY_MASK; break;
+    default: break;
+  }
+}
+
+/* CLASSIFIER */
+static entry_t *lookup(port_t *port, int port_id, int *way, int *row, int *stash) {
+  for (int w = 0; w < WAYS; w++) {
+    int r = lve_model_h3(w, port_id);
+    for (int e = 0; e < ROW_ENTRIES; e++) {
+      entry_t *entry = &port->ways[w][r][e];
+      if (entry->valid && entry->port_id == port_id) {
+        if (way) *way = w;
+        if (row) *row = r;
+        if (stash) *stash = 0;
+        return entry;
+      }
+    }
+  }
+  for (int s = 0; s < STASH; s++) {
+    entry_t *entry = &port->stash[s];
+    if (entry->valid && entry->port_id == port_id) {
+      if (way) *way = 0;
+      if (row) *row = s;
+      if (stash) *stash = 1;
+      return entry;
+    }
+  }
+  return NULL;
+}
+
+static int insert(port_t *port, int port_id, int onu, int bcast, int encrypt) {
+  entry_t *target = NULL;
+  int best_load = ROW_ENTRIES + 1;
+
+  if (lookup(port, port_id, NULL, NULL, NULL)) return LVE_RES_DUPLICATE;
+  for (int w = 0; w < WAYS; w++) {
+    int r = lve_model_h3(w, port_id);
+    int load = 0;
+    entry_t *free_entry = NULL;
+    for (int e = 0; e < ROW_ENTRIES; e++) {
+      if (port->ways[w][r][e].valid) load++;
+      else if (free_entry == NULL) free_entry = &port->ways[w][r][e];
+    }
+    if (free_entry && load < best_load) {
+      best_load = load;
+      target = free_entry;
+    }
+  }
+  for (int s = 0; target == NULL && s < STASH; s++)
+    if (!port->stash[s].valid) target = &port->stash[s];
+  if (target == NULL) return LVE_RES_FULL;
+
+  target->valid = 1;
+  target->port_id = port_id;
+  target->onu = onu;
+  target->bcast = bcast;
+  target->encrypt = encrypt;
+  return LVE_RES_OK;
+}
+
+/* SWITCHING */
+static void take(port_t *port, int context, int dir) {
+  context_t *ctx = &port->contexts[context];
+  if (dir == LVE_DIR_DS) {
+    slot_t *old = &port->slots[context][ctx->active[0]];
+    old->fresh = 0;
+    if (old->valid) retire_key(old->key);
+  }
+  ctx->active[dir] = ctx->target;
+  ctx->taken[dir] = 1;
+}
+
+static void take_due(port_t *port, int context) {
+  context_t *ctx = &port->contexts[context];
+  for (int dir = 0; dir < 2; dir++)
+    if (ctx->record && !ctx->taken[dir] && port->confirmed_valid[dir] &&
+        port->confirmed[dir] >= ctx->frame)
+      take(port, context, dir);
+}
+
+static int grace_open(port_t *port, int context) {
+  context_t *ctx = &port->contexts[context];
+  uint64_t count = port->confirmed[1];
+  return ctx->record && ctx->taken[1] && port->confirmed_valid[1] && ctx->frame <= count &&
+         count <= ctx->end;
+}
+
+/* COMMANDS */
+int lve_model_command(int opcode, int port_index, int port_id, int entry_word, const uint32_t *key,
+                      uint64_t frame, int *read_word) {
+  int onu = (int)((entry_word & LVE_CMD_ENTRY_ONU_MASK) >> LVE_CMD_ENTRY_ONU_SHIFT);
+  int bcast = (entry_word & LVE_CMD_ENTRY_BCAST) != 0;
+  int encrypt = (entry_word & LVE_CMD_ENTRY_ENCRYPT) != 0;
+  int slot = (int)((entry_word & LVE_CMD_ENTRY_SLOT_MASK) >> LVE_CMD_ENTRY_SLOT_SHIFT);
+  int context = bcast ? BCAST_CONTEXT : onu;
+
+  *read_word = 0;
+  if (port_index < 0 || port_index >= num_ports) return LVE_RES_BAD_ARGUMENT;
+  port_t *port = &ports_state[port_index];
+  port_id &= 0xFFFF;
+  frame &= FCNT_MASK;
+
+  switch ((unsigned)opcode) {
+    case LVE_OP_INSERT:
+      return insert(port, port_id, onu, bcast, encrypt);
+
+    case LVE_OP_DELETE:
+    case LVE_OP_MODIFY:
+    case LVE_OP_READ: {
+      int way = 0, row = 0, stash = 0;
+      entry_t *entry = lookup(port, port_id, &way, &row, &stash);
+      if (entry == NULL) return LVE_RES_MISSING;
+      if (opcode == LVE_OP_DELETE) {
+        memset(entry, 0, sizeof(*entry));
+      } else if (opcode == LVE_OP_MODIFY) {
+        entry->onu = onu;
+        entry->bcast = bcast;
+        entry->encrypt = encrypt;
+      } else {
+        uint32_t word = ((uint32_t)entry->onu << LVE_CMD_READ_ONU_SHIFT) | LVE_CMD_READ_VALID |
+                        (entry->bcast ? LVE_CMD_READ_BCAST : 0) |
+                        (entry->encrypt ? LVE_CMD_READ_ENCRYPT : 0) |
+                        ((uint32_t)way << LVE_CMD_READ_WAY_SHIFT) |
+                        (stash ? LVE_CMD_READ_STASH : 0) | ((uint32_t)row << LVE_CMD_READ_ROW_SHIFT);
+        *read_word = (int)word;
+      }
+      return LVE_RES_OK;
+    }
+
+    case LVE_OP_KEY_LOAD: {
+      context_t *ctx = &port->contexts[context];
+      slot_t *target = &port->slots[context][slot];
+      take_due(port, context);
+      if (target->valid && (ctx->active[0] == slot || ctx->active[1] == slot))
+        return LVE_RES_IN_USE;
+      if (ctx->record && ctx->target == slot && !(ctx->taken[0] && ctx->taken[1]))
+        return LVE_RES_PENDING;
+      if (ctx->record && ctx->target != slot && grace_open(port, context)) return LVE_RES_KEY_GRACE;
+      words_to_bytes(key, target->key);
+      target->valid = 1;
+      target->fresh = 1;
+      target->high_water[0].valid = 0;
+      target->high_water[1].valid = 0;
+      return LVE_RES_OK;
+    }
+
+    case LVE_OP_ANNOUNCE: {
+      context_t *ctx = &port->contexts[context];
+      take_due(port, context);
+      for (int dir = 0; dir < 2; dir++)
+        if (port->confirmed_valid[dir] && frame <= port->confirmed[dir]) return LVE_RES_PAST;
+      if (ctx->record && ctx->taken[0] != ctx->taken[1]) return LVE_RES_HALF;
+      if (grace_open(port, context)) return LVE_RES_SWITCH_GRACE;
+      if (ctx->active[0] == slot || ctx->active[1] == slot) return LVE_RES_ACTIVE;
+      if (!port->slots[context][slot].valid) return LVE_RES_EMPTY;
+      if (!port->slots[context][slot].fresh) return LVE_RES_STALE;
+      ctx->record = 1;
+      ctx->target = slot;
+      ctx->frame = frame;
+      ctx->end = (frame + reg_grace) & FCNT_MASK;
+      ctx->taken[0] = ctx->taken[1] = 0;
+      return LVE_RES_OK;
+    }
+
+    case LVE_OP_ZEROIZE:
+      memset(port->slots, 0, sizeof(port->slots));
+      memset(port->contexts, 0, sizeof(port->contexts));
+      return LVE_RES_OK;
+
+    default:
+      return LVE_RES_BAD_ARGUMENT;
+  }
+}
+
+/* FRAGMENT DECISION */
+static void count(pd_t *pd, int cls, int frags, uint64_t bytes) {
+  pd->frags[cls] += (uint64_t)frags;
+  pd->bytes[cls] += bytes;
+}
+
+static void frame_mark(port_t *port, int dir, uint64_t count_value) {
+  pd_t *pd = &port->pd[dir];
+  uint64_t c = count_value & FCNT_MASK;
+
+  if (!pd->seen) {
+    pd->seen = 1;
+    pd->confirmed = 0;
+    pd->skip = 0;
+    pd->cur = c;
+    pd->seq = (c + 1) & FCNT_MASK;
+  } else {
+    int confirmed = c == ((pd->cur + 1) & FCNT_MASK) || c == pd->seq;
+    pd->skip = !confirmed && c == ((pd->seq + 1) & FCNT_MASK);
+    pd->seq = confirmed ? (c + 1) & FCNT_MASK : (pd->seq + 1) & FCNT_MASK;
+    pd->cur = c;
+    pd->confirmed = confirmed;
+  }
+  if (pd->confirmed) {
+    port->confirmed_valid[dir] = 1;
+    port->confirmed[dir] = pd->cur;
+  }
+
+  pd->frame_len = reg_frame_len[dir];
+  pd->prev_end = 0;
+  pd->burst_good = 0;
+  pd->burst_prev_end = 0;
+}
+
+static void burst_mark(port_t *port, uint64_t user) {
+  pd_t *pd = &port->pd[1];
+  uint32_t offset = BURST_OFFSET(user);
+  uint32_t length = BURST_LENGTH(user);
+  int good = pd->seen && offset >= pd->burst_prev_end && offset + length <= pd->frame_len;
+
+  pd->burst_good = good;
+  pd->burst_offset = offset;
+  pd->burst_length = length;
+  pd->burst_onu = BURST_ONU(user);
+  if (good) pd->burst_prev_end = offset + length;
+}
+
+static void decide(port_t *port, int dir, uint64_t user) {
+  pd_t *pd = &port->pd[dir];
+  uint32_t length = DESC_LENGTH(user);
+  uint32_t offset = DESC_OFFSET(user);
+  int port_id = (int)DESC_PORT_ID(user);
+  int fcnt_low = DESC_FCNT_LOW(user);
+  int cls = LVE_CLASS_NONE;
+  int key_index = 0;
+  entry_t *entry = NULL;
+  int context = 0;
+
+  pd->action = ACT_CLEAR;
+  pd->desc = user & DESC_HEAD_MASK;
+  pd->length_rule = 0;
+  pd->fcnt = pd->cur;
+  pd->index0 = offset / 8;
+  pd->ks_block = -1;
+
+  if (dir == LVE_DIR_US && !engine_ready) {
+    pd->action = ACT_DROP;
+    pd->cls = LVE_CLASS_INIT;
+    return;
+  }
+
+  /* checks 1 and 2 */
+  if (DESC_HDR_ERR(user)) {
+    cls = LVE_CLASS_HEADER;
+  } else if (length == 0 || offset % 8 != 0 || offset < ((pd->prev_end + 7) & ~7u) ||
+             offset + length > pd->frame_len) {
+    cls = LVE_CLASS_DESCRIPTOR;
+  } else {
+    pd->prev_end = offset + length;
+    pd->length_rule = 1;
+  }
+
+  /* lost mark: the first matching fragment confirms */
+  if (pd->seen && pd->skip && !pd->confirmed && fcnt_low == (int)(pd->cur & 0xF)) {
+    pd->confirmed = 1;
+    pd->skip = 0;
+    pd->seq = (pd->cur + 1) & FCNT_MASK;
+    port->confirmed_valid[dir] = 1;
+    port->confirmed[dir] = pd->cur;
+  }
+
+  if (cls == LVE_CLASS_NONE && (!pd->seen || !pd->confirmed || fcnt_low != (int)(pd->cur & 0xF)))
+    cls = LVE_CLASS_FRAME;
+  if (cls == LVE_CLASS_NONE && dir == LVE_DIR_US &&
+      (!pd->burst_good || offset < pd->burst_offset ||
+       offset + length > pd->burst_offset + pd->burst_length))
+    cls = LVE_CLASS_BURST;
+  if (cls == LVE_CLASS_NONE) {
+    entry = lookup(port, port_id, NULL, NULL, NULL);
+    if (entry == NULL) cls = LVE_CLASS_PORT_ID;
+  }
+  if (cls == LVE_CLASS_NONE && dir == LVE_DIR_US && (entry->bcast || entry->onu != pd->burst_onu))
+    cls = LVE_CLASS_BURST;
+
+  if (cls == LVE_CLASS_NONE) {
+    context_t *ctx;
+    int slot = -1;
+    uint64_t f = pd->cur;
+
+    context = entry->bcast ? BCAST_CONTEXT : entry->onu;
+    ctx = &port->contexts[context];
+    if (ctx->record && !ctx->taken[dir] && f >= ctx->frame) take(port, context, dir);
+
+    /* key selection */
+    if (dir == LVE_DIR_DS) {
+      if (entry->encrypt) {
+        slot = ctx->active[0];
+        if (!port->slots[context][slot].valid) cls = LVE_CLASS_KEY;
+      }
+    } else {
+      int index = DESC_KEY_INDEX(user);
+      if (index == 0) {
+        if (entry->encrypt) cls = LVE_CLASS_KEY;
+      } else if (index == 3) {
+        cls = LVE_CLASS_KEY;
+      } else {
+        slot = index - 1;
+        int in_grace = ctx->record && ctx->taken[1] && ctx->frame <= f && f <= ctx->end;
+        if (!port->slots[context][slot].valid || (slot != ctx->active[1] && !in_grace))
+          cls = LVE_CLASS_KEY;
+      }
+    }
+
+    /* reuse guard */
+    if (cls == LVE_CLASS_NONE && slot >= 0) {
+      slot_t *key_slot = &port->slots[context][slot];
+      mark_t *mark = &key_slot->high_water[dir];
+      uint32_t blocks = (length + 15) / 16;
+      uint32_t index = offset / 8;
+      if (mark->valid && (f < mark->frame || (f == mark->frame && index < mark->index))) {
+        cls = LVE_CLASS_REUSE;
+      } else {
+        mark->valid = 1;
+        if (index + blocks >= HW_INDEX_LIMIT) {
+          mark->frame = (f + 1) & FCNT_MASK;
+          mark->index = 0;
+        } else {
+          mark->frame = f;
+          mark->index = index + blocks;
+        }
+        pd->action = ACT_CRYPT;
+        key_index = slot + 1;
+        memcpy(pd->key, key_slot->key, 16);
+
+        for (uint32_t block = 0; block < blocks; block++) {
+          uint8_t counter[16];
+          counter_block_bytes(dir, f, index + block, counter);
+          if (record_block(block_fingerprint(pd->key, counter))) {
+            fprintf(stderr, "model: counter block reused, port %d dir %d frame %llu index %u\n",
+                    (int)(port - ports_state), dir, (unsigned long long)f, index + block);
+            violations++;
+          }
+        }
+        if (dir == LVE_DIR_DS && key_retired(pd->key)) {
+          fprintf(stderr, "model: DS fragment under a retired key, port %d frame %llu\n",
+                  (int)(port - ports_state), (unsigned long long)f);
+          violations++;
+        }
+      }
+    }
+  }
+
+  pd->cls = cls;
+  if (cls == LVE_CLASS_NONE) {
+    pd->desc = (pd->desc & DESC_KEY_CLEAR) | ((uint64_t)key_index << 49);
+  } else if (dir == LVE_DIR_DS || (reg_policy & LVE_US_POLICY_DROP(cls))) {
+    pd->action = ACT_DROP;
+  } else {
+    pd->action = ACT_FLAG;
+  }
+}
+
+/* BEATS */
+static int popcount8(int keep) { return __builtin_popcount((unsigned)keep & 0xFF); }
+
+static uint64_t keep_mask(int keep) {
+  uint64_t mask = 0;
+  for (int lane = 0; lane < 8; lane++)
+    if ((keep >> lane) & 1) mask |= 0xFFull << (8 * lane);
+  return mask;
+}
+
+static uint64_t transform(pd_t *pd, int dir, uint64_t data) {
+  int block = pd->beat / 2;
+  uint64_t stream = 0;
+
+  if (pd->action != ACT_CRYPT) return data;
+  if (block != pd->ks_block) {
+    uint8_t counter[16];
+    counter_block_bytes(dir, pd->fcnt, pd->index0 + (uint32_t)block, counter);
+    if (aes_bytes(pd->key, counter, pd->keystream) != 0) {
+      fprintf(stderr, "model: OpenSSL AES failed\n");
+      violations++;
+    }
+    pd->ks_block = block;
+  }
+  for (int lane = 0; lane < 8; lane++)
+    stream |= (uint64_t)pd->keystream[8 * (pd->beat % 2) + lane] << (8 * lane);
+  return data ^ stream;
+}
+
+static void finish(pd_t *pd) {
+  if (pd->action == ACT_DROP) {
+    count(pd, pd->cls, 1, pd->dropped);
+  } else {
+    count(pd, pd->cls, 1, pd->cls == LVE_CLASS_NONE ? 0 : pd->dropped);
+    count(pd, LVE_CLASS_NONE, 0, pd->sent);
+  }
+  pd->in_packet = 0;
+}
+
+int lve_model_beat(int port_index, int dir, uint64_t data, int keep, int last, uint64_t user,
+                   uint64_t *out_data, int *out_keep, int *out_last, uint64_t *out_user) {
+  port_t *port = &ports_state[port_index];
+  pd_t *pd = &port->pd[dir];
+  int flags = 0;
+  int end_fragment = 0;
+
+  keep &= 0xFF;
+  *out_data = 0;
+  *out_keep = 0;
+  *out_last = 0;
+  *out_user = 0;
+
+  /* marks */
+  if (!pd->in_packet && keep == 0 && last) {
+    flags = LVE_BEAT_START | LVE_BEAT_MARK | LVE_BEAT_END;
+    if (dir == LVE_DIR_US && !engine_ready) return flags;
+    if (!MARK_IS_BURST(user)) frame_mark(port, dir, MARK_FCNT(user));
+    else if (dir == LVE_DIR_US) burst_mark(port, user);
+    *out_last = 1;
+    *out_user = user;
+    return flags | LVE_BEAT_EMIT;
+  }
+
+  if (!pd->in_packet) {
+    uint32_t length = DESC_LENGTH(user);
+    pd->in_packet = 1;
+    pd->beat = 0;
+    pd->skipping = 0;
+    pd->sent = 0;
+    pd->dropped = 0;
+    pd->beats = (int)((length + 7) / 8);
+    pd->last_keep = length ? (int)((1u << (length - 8 * (pd->beats - 1))) - 1) : 0;
+    decide(port, dir, user);
+    flags |= LVE_BEAT_START;
+  }
+
+  if (pd->action == ACT_CRYPT) flags |= LVE_BEAT_CRYPT;
+  if (pd->action == ACT_DROP || pd->skipping) {
+    pd->dropped += (uint64_t)popcount8(keep);
+    if (pd->action == ACT_DROP) flags |= LVE_BEAT_DROPPED;
+    if (last) {
+      flags |= LVE_BEAT_END | ((pd->cls & 0xF) << LVE_BEAT_CLASS_SHIFT);
+      if (pd->skipping) flags |= LVE_BEAT_CUT;
+      finish(pd);
+    }
+    pd->beat++;
+    return flags;
+  }
+
+  *out_data = transform(pd, dir, data) & keep_mask(keep);
+  *out_keep = keep;
+  *out_user = pd->desc;
+
+  if (pd->length_rule) {
+    int final_beat = pd->beat == pd->beats - 1;
+    int fault = 0;
+    if (!final_beat && (last || keep != 0xFF)) fault = 1;
+    if (final_beat && (!last || keep != pd->last_keep)) fault = 1;
+    if (fault) {
+      /* an earlier check already named the class of a flagged fragment */
+      if (pd->cls == LVE_CLASS_NONE) pd->cls = LVE_CLASS_LENGTH;
+      pd->skipping = !last;
+      flags |= LVE_BEAT_CUT;
+    }
+    end_fragment = final_beat || fault;
+  } else {
+    end_fragment = last;
+  }
+
+  pd->sent += (uint64_t)popcount8(keep);
+  if (end_fragment) {
+    *out_last = 1;
+    flags |= LVE_BEAT_FRAGMENT_END | ((pd->cls & 0xF) << LVE_BEAT_CLASS_SHIFT);
+    if (pd->cls != LVE_CLASS_NONE)
+      *out_user |= (1ull << 60) | ((uint64_t)(pd->cls & 0xF) << 56);
+  }
+  flags |= LVE_BEAT_EMIT;
+  pd->beat++;
+
+  if (last) {
+    flags |= LVE_BEAT_END;
+    finish(pd);
+  }
+  return flags;
+}
+
+/* QUERIES */
+void lve_model_counter(int port, int dir, int cls, uint64_t *frags, uint64_t *bytes) {
+  pd_t *pd = &ports_state[port].pd[dir];
+  *frags = pd->frags[cls] & FCNT_MASK;
+  *bytes = pd->bytes[cls] & FCNT_MASK;
+}
+
+int lve_model_confirmed(int port, int dir, uint64_t *count_value) {
+  *count_value = ports_state[port].confirmed[dir];
+  return ports_state[port].confirmed_valid[dir];
+}
+
+int lve_model_context(int port, int context, int *ds_active, int *us_active, int *record,
+                      int *target, int *ds_taken, int *us_taken, uint64_t *frame, uint64_t *end) {
+  context_t *ctx = &ports_state[port].contexts[context];
+  *ds_active = ctx->active[0];
+  *us_active = ctx->active[1];
+  *record = ctx->record;
+  *target = ctx->target;
+  *ds_taken = ctx->taken[0];
+  *us_taken = ctx->taken[1];
+  *frame = ctx->frame;
+  *end = ctx->end;
+  return grace_open(&ports_state[port], context);
+}
+
+int lve_model_violations(void) { return violations; }
+
+int lve_model_blocks(void) { return (int)used_count; }

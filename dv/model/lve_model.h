@@ -1,0 +1,53 @@
+#ifndef LVE_MODEL_H
+#define LVE_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* BEAT RESULT FLAGS */
+#define LVE_BEAT_EMIT         (1 << 0)
+#define LVE_BEAT_START        (1 << 1)
+#define LVE_BEAT_MARK         (1 << 2)
+#define LVE_BEAT_END          (1 << 3)
+#define LVE_BEAT_CRYPT        (1 << 4)
+#define LVE_BEAT_DROPPED      (1 << 5)   /* the whole fragment never leaves */
+#define LVE_BEAT_CUT          (1 << 6)   /* length fault, later beats dropped */
+#define LVE_BEAT_FRAGMENT_END (1 << 7)   /* last output beat of the fragment */
+#define LVE_BEAT_CLASS_SHIFT  8
+#define LVE_BEAT_CLASS_MASK   (0xF << LVE_BEAT_CLASS_SHIFT)
+
+/* CONFIGURATION AND STATE */
+void lve_model_init(int ports);
+void lve_model_reset(void);
+void lve_model_set_ready(int ready);
+void lve_model_write(int address, int data);
+
+/* TRAFFIC */
+int lve_model_beat(int port, int dir, uint64_t data, int keep, int last, uint64_t user,
+                   uint64_t *out_data, int *out_keep, int *out_last, uint64_t *out_user);
+
+/* COMMANDS */
+int lve_model_command(int opcode, int port, int port_id, int entry, const uint32_t *key,
+                      uint64_t frame, int *read_word);
+
+/* QUERIES */
+void lve_model_counter(int port, int dir, int cls, uint64_t *frags, uint64_t *bytes);
+int lve_model_confirmed(int port, int dir, uint64_t *count);
+int lve_model_context(int port, int context, int *ds_active, int *us_active, int *record,
+                      int *target, int *ds_taken, int *us_taken, uint64_t *frame, uint64_t *end);
+int lve_model_violations(void);
+int lve_model_blocks(void);
+
+/* PRIMITIVES */
+int lve_model_aes(const uint32_t *key, const uint32_t *block, uint32_t *cipher);
+void lve_model_counter_block(int dir, uint64_t fcnt, uint32_t index, uint32_t *block);
+int lve_model_h3(int way, int port_id);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

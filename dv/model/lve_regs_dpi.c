@@ -1,0 +1,144 @@
+#include <stdint.h>
+#include <string.h>
+
+#include "lve_regs.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+typedef struct {
+  const char *name;
+  uint32_t value;
+} symbol_t;
+
+static const symbol_t symbols[] = {
+    {"ID", LVE_ID},
+    {"ID_VALUE", LVE_ID_VALUE},
+    {"VERSION", LVE_VERSION},
+    {"VERSION_VALUE", LVE_VERSION_VALUE},
+    {"CONFIG", LVE_CONFIG},
+    {"STATUS", LVE_STATUS},
+    {"FRAME_LEN_DS", LVE_FRAME_LEN_DS},
+    {"FRAME_LEN_US", LVE_FRAME_LEN_US},
+    {"FRAME_LEN_RESET", LVE_FRAME_LEN_RESET},
+    {"GRACE", LVE_GRACE},
+    {"GRACE_RESET", LVE_GRACE_RESET},
+    {"US_POLICY", LVE_US_POLICY},
+    {"US_POLICY_MASK", LVE_US_POLICY_MASK},
+    {"IRQ_STATUS", LVE_IRQ_STATUS},
+    {"IRQ_ENABLE", LVE_IRQ_ENABLE},
+    {"IRQ_CLASS_MASK", LVE_IRQ_CLASS_MASK},
+    {"IRQ_CMD_DONE", LVE_IRQ_CMD_DONE},
+    {"IRQ_MASK", LVE_IRQ_MASK},
+    {"CMD", LVE_CMD},
+    {"CMD_STATUS", LVE_CMD_STATUS},
+    {"CMD_PORT_ID", LVE_CMD_PORT_ID},
+    {"CMD_ENTRY", LVE_CMD_ENTRY},
+    {"CMD_FRAME_LO", LVE_CMD_FRAME_LO},
+    {"CMD_FRAME_HI", LVE_CMD_FRAME_HI},
+    {"CMD_READ", LVE_CMD_READ},
+    {"KEY0", LVE_KEY(0)},
+    {"KEY1", LVE_KEY(1)},
+    {"KEY2", LVE_KEY(2)},
+    {"KEY3", LVE_KEY(3)},
+    {"KEY_PPROT", LVE_KEY_PPROT_PRIVILEGED},
+    {"SNAP", LVE_SNAP},
+    {"SNAP_CYCLES_LO", LVE_SNAP_CYCLES_LO},
+    {"SNAP_CYCLES_HI", LVE_SNAP_CYCLES_HI},
+    {"CNT_SEL", LVE_CNT_SEL},
+    {"CNT_FRAGS_LO", LVE_CNT_FRAGS_LO},
+    {"CNT_FRAGS_HI", LVE_CNT_FRAGS_HI},
+    {"CNT_BYTES_LO", LVE_CNT_BYTES_LO},
+    {"CNT_BYTES_HI", LVE_CNT_BYTES_HI},
+    {"HI16_MASK", LVE_HI16_MASK},
+    {"OP_INSERT", LVE_OP_INSERT},
+    {"OP_DELETE", LVE_OP_DELETE},
+    {"OP_MODIFY", LVE_OP_MODIFY},
+    {"OP_READ", LVE_OP_READ},
+    {"OP_KEY_LOAD", LVE_OP_KEY_LOAD},
+    {"OP_ANNOUNCE", LVE_OP_ANNOUNCE},
+    {"OP_ZEROIZE", LVE_OP_ZEROIZE},
+    {"RES_OK", LVE_RES_OK},
+    {"RES_FULL", LVE_RES_FULL},
+    {"RES_DUPLICATE", LVE_RES_DUPLICATE},
+    {"RES_MISSING", LVE_RES_MISSING},
+    {"RES_IN_USE", LVE_RES_IN_USE},
+    {"RES_PENDING", LVE_RES_PENDING},
+    {"RES_KEY_GRACE", LVE_RES_KEY_GRACE},
+    {"RES_ZEROIZING", LVE_RES_ZEROIZING},
+    {"RES_PAST", LVE_RES_PAST},
+    {"RES_ACTIVE", LVE_RES_ACTIVE},
+    {"RES_EMPTY", LVE_RES_EMPTY},
+    {"RES_STALE", LVE_RES_STALE},
+    {"RES_HALF", LVE_RES_HALF},
+    {"RES_SWITCH_GRACE", LVE_RES_SWITCH_GRACE},
+    {"RES_BAD_ARGUMENT", LVE_RES_BAD_ARGUMENT},
+    {"CLASS_NONE", LVE_CLASS_NONE},
+    {"CLASS_HEADER", LVE_CLASS_HEADER},
+    {"CLASS_DESCRIPTOR", LVE_CLASS_DESCRIPTOR},
+    {"CLASS_FRAME", LVE_CLASS_FRAME},
+    {"CLASS_BURST", LVE_CLASS_BURST},
+    {"CLASS_PORT_ID", LVE_CLASS_PORT_ID},
+    {"CLASS_KEY", LVE_CLASS_KEY},
+    {"CLASS_REUSE", LVE_CLASS_REUSE},
+    {"CLASS_LENGTH", LVE_CLASS_LENGTH},
+    {"CLASS_CONTRACT", LVE_CLASS_CONTRACT},
+    {"CLASS_DEADLINE", LVE_CLASS_DEADLINE},
+    {"CLASS_INIT", LVE_CLASS_INIT},
+    {"CLASSES", LVE_CLASSES},
+};
+
+/* Unknown names return -1, which the testbench treats as fatal. */
+int lve_reg(const char *name) {
+  for (size_t index = 0; index < sizeof(symbols) / sizeof(symbols[0]); index++)
+    if (strcmp(symbols[index].name, name) == 0) return (int)symbols[index].value;
+  return -1;
+}
+
+int lve_reg_pipe_lo(int pipeline) { return (int)LVE_PIPE_LO(pipeline); }
+int lve_reg_pipe_hi(int pipeline) { return (int)LVE_PIPE_HI(pipeline); }
+
+/* ENCODERS */
+int lve_reg_cmd(int opcode, int port) {
+  return (int)((((uint32_t)opcode << LVE_CMD_OPCODE_SHIFT) & LVE_CMD_OPCODE_MASK) |
+               (((uint32_t)port << LVE_CMD_PORT_SHIFT) & LVE_CMD_PORT_MASK));
+}
+
+int lve_reg_entry(int onu, int bcast, int encrypt, int slot) {
+  return (int)((((uint32_t)onu << LVE_CMD_ENTRY_ONU_SHIFT) & LVE_CMD_ENTRY_ONU_MASK) |
+               (bcast ? LVE_CMD_ENTRY_BCAST : 0) | (encrypt ? LVE_CMD_ENTRY_ENCRYPT : 0) |
+               (((uint32_t)slot << LVE_CMD_ENTRY_SLOT_SHIFT) & LVE_CMD_ENTRY_SLOT_MASK));
+}
+
+int lve_reg_cnt_sel(int cls, int port, int dir) {
+  return (int)((((uint32_t)cls << LVE_CNT_SEL_CLASS_SHIFT) & LVE_CNT_SEL_CLASS_MASK) |
+               ((LVE_PD((uint32_t)port, (uint32_t)dir) << LVE_CNT_SEL_PD_SHIFT) &
+                LVE_CNT_SEL_PD_MASK));
+}
+
+/* KEY0 holds key bytes 0 to 3, byte 0 in [31:24]; word 3 of the DPI vector holds bits 127:96. */
+int lve_reg_key_word(const uint32_t *key, int word) { return (int)key[3 - (word & 3)]; }
+
+/* DECODERS */
+int lve_reg_status_ready(int word) { return ((uint32_t)word & LVE_STATUS_READY) != 0; }
+int lve_reg_status_selftest_done(int word) { return ((uint32_t)word & LVE_STATUS_SELFTEST_DONE) != 0; }
+int lve_reg_status_selftest_failed(int word) {
+  return ((uint32_t)word & LVE_STATUS_SELFTEST_FAILED) != 0;
+}
+int lve_reg_status_busy(int word) { return ((uint32_t)word & LVE_STATUS_CMD_BUSY) != 0; }
+int lve_reg_config_ports(int word) {
+  return (int)(((uint32_t)word & LVE_CONFIG_PORTS_MASK) >> LVE_CONFIG_PORTS_SHIFT);
+}
+int lve_reg_config_pipelines(int word) {
+  return (int)(((uint32_t)word & LVE_CONFIG_PIPELINES_MASK) >> LVE_CONFIG_PIPELINES_SHIFT);
+}
+int lve_reg_cmd_busy(int word) { return ((uint32_t)word & LVE_CMD_STATUS_BUSY) != 0; }
+int lve_reg_cmd_done(int word) { return ((uint32_t)word & LVE_CMD_STATUS_DONE) != 0; }
+int lve_reg_cmd_result(int word) {
+  return (int)(((uint32_t)word & LVE_CMD_STATUS_RESULT_MASK) >> LVE_CMD_STATUS_RESULT_SHIFT);
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,1327 @@
+package lve_tb_pkg;
+
+  import lve_pkg::*;
+
+  // REFERENCE MODEL
+  import "DPI-C" function void lve_model_init(input int ports);
+  import "DPI-C" function void lve_model_reset();
+  import "DPI-C" function void lve_model_set_ready(input int ready);
+  import "DPI-C" function void lve_model_write(input int address, input int data);
+  import "DPI-C" function int lve_model_beat(
+    input int port,
+    input int dir,
+    input longint unsigned data,
+    input int keep,
+    input int last,
+    input longint unsigned user,
+    output longint unsigned out_data,
+    output int out_keep,
+    output int out_last,
+    output longint unsigned out_user
+  );
+  import "DPI-C" function int lve_model_command(
+    input int opcode,
+    input int port,
+    input int port_id,
+    input int entry,
+    input bit [127:0] key,
+    input longint unsigned frame,
+    output int read_word
+  );
+  import "DPI-C" function void lve_model_counter(
+    input int port,
+    input int dir,
+    input int cls,
+    output longint unsigned frags,
+    output longint unsigned bytes
+  );
+  import "DPI-C" function int lve_model_confirmed(
+    input int port,
+    input int dir,
+    output longint unsigned count
+  );
+  import "DPI-C" function int lve_model_context(
+    input int port,
+    input int context_index,
+    output int ds_active,
+    output int us_active,
+    output int record,
+    output int target,
+    output int ds_taken,
+    output int us_taken,
+    output longint unsigned frame,
+    output longint unsigned window_end
+  );
+  import "DPI-C" function int lve_model_violations();
+  import "DPI-C" function int lve_model_blocks();
+
+  // REGISTER MAP
+  import "DPI-C" function int lve_reg(input string name);
+  import "DPI-C" function int lve_reg_pipe_lo(input int pipeline);
+  import "DPI-C" function int lve_reg_pipe_hi(input int pipeline);
+  import "DPI-C" function int lve_reg_cmd(input int opcode, input int port);
+  import "DPI-C" function int lve_reg_entry(input int onu, input int bcast, input int encrypt,
+                                            input int slot);
+  import "DPI-C" function int lve_reg_cnt_sel(input int cls, input int port, input int dir);
+  import "DPI-C" function int lve_reg_key_word(input bit [127:0] key, input int word);
+  import "DPI-C" function int lve_reg_status_ready(input int word);
+  import "DPI-C" function int lve_reg_status_selftest_done(input int word);
+  import "DPI-C" function int lve_reg_status_selftest_failed(input int word);
+  import "DPI-C" function int lve_reg_status_busy(input int word);
+  import "DPI-C" function int lve_reg_config_ports(input int word);
+  import "DPI-C" function int lve_reg_config_pipelines(input int word);
+  import "DPI-C" function int lve_reg_cmd_busy(input int word);
+  import "DPI-C" function int lve_reg_cmd_done(input int word);
+  import "DPI-C" function int lve_reg_cmd_result(input int word);
+
+  // BEAT FLAGS OF THE MODEL
+  localparam int BEAT_EMIT = 1 << 0;
+  localparam int BEAT_START = 1 << 1;
+  localparam int BEAT_MARK = 1 << 2;
+  localparam int BEAT_END = 1 << 3;
+  localparam int BEAT_CRYPT = 1 << 4;
+  localparam int BEAT_DROPPED = 1 << 5;
+  localparam int BEAT_CUT = 1 << 6;
+  localparam int BEAT_FRAGMENT_END = 1 << 7;
+
+  localparam int unsigned BCAST_CONTEXT = 128;
+  localparam int unsigned PD_COUNT = MAX_PD;
+
+  // FAULTS
+  typedef enum int {
+    FAULT_NONE,
+    FAULT_HEADER,
+    FAULT_DESC_OFFSET,
+    FAULT_DESC_LENGTH,
+    FAULT_DESC_FRAME,
+    FAULT_UNKNOWN_PID,
+    FAULT_KEY_INDEX_3,
+    FAULT_EMPTY_SLOT,
+    FAULT_TLAST_EARLY,
+    FAULT_TLAST_LATE,
+    FAULT_KEEP,
+    FAULT_MARK_CORRUPT,
+    FAULT_MARK_LOST,
+    FAULT_RESTART
+  } fault_e;
+
+  typedef enum int {
+    PACE_FULL,
+    PACE_LINE
+  } pace_e;
+
+  typedef enum int {
+    SINK_READY,
+    SINK_RANDOM,
+    SINK_HOLD
+  } sink_e;
+
+  // LOGGING
+  class lve_log;
+    static int unsigned seed;
+    static int errors;
+    static int checks;
+    static int max_errors = 40;
+    static virtual lve_tb_ctl_if ctl;
+
+    static function longint unsigned now();
+      return ctl.cycle;
+    endfunction
+
+    static function void fail(string what, string expected, string seen);
+      errors++;
+      $display("ERROR: seed=%0d cycle=%0d %s: expected %s, seen %s", seed, ctl.cycle, what, expected,
+               seen);
+      if (errors >= max_errors) $fatal(1, "seed=%0d cycle=%0d stopping after %0d errors", seed,
+                                       ctl.cycle, errors);
+    endfunction
+
+    static function void check(bit ok, string what, string expected, string seen);
+      checks++;
+      if (!ok) fail(what, expected, seen);
+    endfunction
+
+    static function void check_value(string what, longint unsigned expected,
+                                     longint unsigned seen);
+      check(expected == seen, what, $sformatf("0x%0h", expected), $sformatf("0x%0h", seen));
+    endfunction
+
+    static function void note(string text);
+      $display("seed=%0d cycle=%0d %s", seed, ctl.cycle, text);
+    endfunction
+  endclass
+
+  function automatic int reg_addr(string name);
+    int value = lve_reg(name);
+    if (value < 0) $fatal(1, "register header has no symbol %s", name);
+    return value;
+  endfunction
+
+  function automatic int popcount8(logic [7:0] keep);
+    int count = 0;
+    for (int lane = 0; lane < 8; lane++) count += int'(keep[lane]);
+    return count;
+  endfunction
+
+  function automatic logic [127:0] random_key();
+    return {$urandom(), $urandom(), $urandom(), $urandom()};
+  endfunction
+
+  // PACKETS
+  class lve_packet;
+    bit              mark;
+    logic [63:0]     user;
+    logic [63:0]     data[$];
+    logic [7:0]      keep[$];
+    bit              last[$];
+    bit              probe;
+    fault_e          fault;
+    fault_e          after;  // the fault a probe follows
+
+    function void add_beat(logic [63:0] value, logic [7:0] lanes, bit end_of_packet);
+      data.push_back(value);
+      keep.push_back(lanes);
+      last.push_back(end_of_packet);
+    endfunction
+
+    // Bytes outside TKEEP carry noise on purpose; the output must show them as zero.
+    function void fill(int length);
+      int beats = (length + 7) / 8;
+      if (beats == 0) beats = 1;
+      for (int beat = 0; beat < beats; beat++) begin
+        int remaining = length - 8 * beat;
+        logic [7:0] lanes = remaining >= 8 ? 8'hFF : (remaining <= 0 ? 8'h01 : 8'((1 << remaining) - 1));
+        add_beat({$urandom(), $urandom()}, lanes, beat == beats - 1);
+      end
+    endfunction
+  endclass
+
+  typedef struct {
+    int          onu;
+    bit          bcast;
+    bit          encrypt;
+  } shadow_entry_t;
+
+  typedef struct {
+    longint unsigned t;
+    logic [63:0]     data;
+    logic [63:0]     in_data;
+    logic [7:0]      keep;
+    bit              last;
+    logic [63:0]     user;
+    int              flags;
+    int              beat;
+    bit              encrypt_provisioned;
+    bit              probe;
+    bit              late;  // already reported as missing at its cycle
+  } expected_t;
+
+  typedef class lve_env;
+
+  // APB DRIVER
+  class lve_apb_driver;
+    virtual lve_apb_if vif;
+    lve_env            env;
+
+    function new(virtual lve_apb_if vif, lve_env env);
+      this.vif = vif;
+      this.env = env;
+    endfunction
+
+    task idle();
+      vif.psel    <= 1'b0;
+      vif.penable <= 1'b0;
+      vif.pwrite  <= 1'b0;
+      vif.paddr   <= '0;
+      vif.pwdata  <= '0;
+      vif.pstrb   <= '0;
+      vif.pprot   <= '0;
+    endtask
+
+    task access(bit write, int address, int data, output int rdata, output bit slverr,
+                input logic [2:0] prot = 3'b000, input logic [3:0] strobe = 4'hF);
+      int wait_cycles = 0;
+      vif.psel    <= 1'b1;
+      vif.penable <= 1'b0;
+      vif.pwrite  <= write;
+      vif.paddr   <= 12'(address);
+      vif.pwdata  <= write ? data : 32'(0);
+      vif.pstrb   <= write ? strobe : 4'h0;
+      vif.pprot   <= prot;
+      @(posedge vif.clk);
+      vif.penable <= 1'b1;
+      do begin
+        @(posedge vif.clk);
+        wait_cycles++;
+        if (wait_cycles > 1000) $fatal(1, "seed=%0d cycle=%0d APB: PREADY never rose", lve_log::seed, lve_log::now());
+      end while (!vif.pready);
+      rdata  = vif.prdata;
+      slverr = vif.pslverr;
+      env.progress = lve_log::now();
+      idle();
+      if (write && !slverr) lve_model_write(address, data);
+    endtask
+
+    task write(int address, int data, input logic [2:0] prot = 3'b000);
+      int rdata;
+      bit slverr;
+      access(1'b1, address, data, rdata, slverr, prot);
+      lve_log::check(!slverr, $sformatf("APB write 0x%03h", address), "no PSLVERR", "PSLVERR");
+    endtask
+
+    task read(int address, output int data);
+      bit slverr;
+      access(1'b0, address, 0, data, slverr);
+      lve_log::check(!slverr, $sformatf("APB read 0x%03h", address), "no PSLVERR", "PSLVERR");
+    endtask
+
+    task read_wide(int address_lo, int address_hi, output longint unsigned value);
+      int lo, hi;
+      read(address_lo, lo);
+      read(address_hi, hi);
+      value = {16'(hi & 32'hFFFF), 32'(lo)};
+    endtask
+  endclass
+
+  // DS SINK
+  class lve_sink;
+    virtual lve_stream_if vif;
+    int                   port;
+    sink_e                mode = SINK_READY;
+    int                   ready_percent = 70;
+    int                   hold_cycles = 400;
+    int                   hold_every = 2000;
+    bit                   running;
+
+    function new(virtual lve_stream_if vif, int port);
+      this.vif  = vif;
+      this.port = port;
+    endfunction
+
+    task run();
+      int hold = 0;
+      if (running) return;
+      running = 1;
+      while (running) begin
+        bit ready = 1'b1;
+        case (mode)
+          SINK_RANDOM: ready = $urandom_range(99) < ready_percent;
+          SINK_HOLD: begin
+            if (hold == 0 && $urandom_range(hold_every - 1) == 0) hold = hold_cycles;
+            if (hold > 0) begin
+              hold--;
+              ready = 1'b0;
+            end
+          end
+          default: ready = 1'b1;
+        endcase
+        vif.tready[port] <= ready;
+        @(posedge vif.clk);
+      end
+      vif.tready[port] <= 1'b1;
+    endtask
+  endclass
+
+  // FRAMER
+  // One per port-direction. It builds frames, bursts and fragments just in
+  // time from the provisioning and the model's key state, and drives them.
+  class lve_framer;
+    lve_env               env;
+    virtual lve_stream_if vif;
+    int                   port;
+    int                   dir;
+    pace_e                pace = PACE_FULL;
+    int                   idle_percent = 10;
+    int                   min_length = 1;
+    int                   max_length = 300;
+    int                   long_percent = 5;
+    int                   long_length = 1024;
+    int                   fragments_per_frame = 0;  // zero fills the frame period
+    int                   clear_percent = 10;
+    int                   max_window = 600;        // US burst window, bytes
+    int                   length_fault_min = 17;   // shortest fragment that takes a TLAST or TKEEP fault
+    bit                   probes = 1'b1;           // check recovery after each fault
+    int                   bcast_percent = 5;
+    bit                   running;
+    bit                   busy;
+    bit                   hold;  // no new frame while set
+    longint unsigned      frame_count;
+    longint unsigned      next_frame;
+    longint unsigned      slot_time;  // line word time, in ten-thousandths of a cycle
+    longint unsigned      last_start;
+    int                   epoch;
+    fault_e               faults[$];
+    bit                   probe_next_fragment;
+    fault_e               last_fault;
+    bit                   fault_in_frame;
+    bit                   mark_fault;  // this frame's mark was lost or corrupted
+
+    localparam longint unsigned LINE_WORD = 34112;  // 533 MHz over 156.25 M words per second
+
+    function new(lve_env env, virtual lve_stream_if vif, int port, int dir);
+      this.env  = env;
+      this.vif  = vif;
+      this.port = port;
+      this.dir  = dir;
+    endfunction
+
+    function void clear_bus();
+      vif.tvalid[port] <= 1'b0;
+      vif.tlast[port]  <= 1'b0;
+      vif.tkeep[port]  <= '0;
+      vif.tdata[port]  <= '0;
+      vif.tuser[port]  <= '0;
+    endfunction
+
+    task wait_cycle(longint unsigned cycle);
+      while (lve_log::now() < cycle && epoch == env.epoch) @(posedge vif.clk);
+    endtask
+
+    task next_slot();
+      longint unsigned now_scaled = lve_log::now() * 10000;
+      if (slot_time < now_scaled) slot_time = now_scaled;
+      wait_cycle(slot_time / 10000);
+      slot_time += LINE_WORD;
+    endtask
+
+    // Returns once the beat has been taken, or when a reset has cut the packet.
+    task drive_beat(lve_packet packet, int beat);
+      vif.tvalid[port] <= 1'b1;
+      vif.tdata[port]  <= packet.data[beat];
+      vif.tkeep[port]  <= packet.keep[beat];
+      vif.tlast[port]  <= packet.last[beat];
+      vif.tuser[port]  <= beat == 0 ? packet.user : 64'({$urandom(), $urandom()});
+      do @(posedge vif.clk); while (dir == 0 && !vif.tready[port] && epoch == env.epoch);
+      if (beat == 0) last_start = lve_log::now();
+      clear_bus();
+    endtask
+
+    task send(lve_packet packet);
+      if (epoch != env.epoch) return;
+      while ((env.gate[port] || !env.live) && epoch == env.epoch) @(posedge vif.clk);
+      if (pace == PACE_LINE && !packet.mark) next_slot();
+      for (int beat = 0; beat < packet.data.size() && epoch == env.epoch; beat++) begin
+        if (pace == PACE_LINE) begin
+          next_slot();
+        end else if (beat > 0 && $urandom_range(99) < idle_percent) begin
+          repeat ($urandom_range(3, 1)) @(posedge vif.clk);
+        end
+        if (beat == 0) begin
+          // At most one packet start every two cycles.
+          while (lve_log::now() < last_start + 1 && epoch == env.epoch) @(posedge vif.clk);
+          env.sent[2 * port + dir].push_back(packet);
+        end
+        drive_beat(packet, beat);
+      end
+    endtask
+
+    function bit take_fault(fault_e kind);
+      foreach (faults[index]) begin
+        if (faults[index] == kind) begin
+          faults.delete(index);
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    function bit has_fragment_fault();
+      foreach (faults[index])
+        if (faults[index] < FAULT_MARK_CORRUPT) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function lve_packet make_mark(logic [63:0] user);
+      lve_packet packet = new();
+      packet.mark = 1'b1;
+      packet.user = user;
+      packet.add_beat(64'({$urandom(), $urandom()}), 8'h00, 1'b1);
+      return packet;
+    endfunction
+
+    // US key index as the ONU would choose it: the target from the switch frame on.
+    function int us_key_index(int context_index, longint unsigned frame);
+      int ds_active, us_active, record, target, ds_taken, us_taken;
+      longint unsigned switch_frame, window_end;
+      void'(lve_model_context(port, context_index, ds_active, us_active, record, target, ds_taken,
+                              us_taken, switch_frame, window_end));
+      if (record && frame >= switch_frame) return target + 1;
+      return us_active + 1;
+    endfunction
+
+    function lve_packet make_fragment(int port_id, int offset, int length, longint unsigned frame,
+                                      int key_index);
+      lve_packet packet = new();
+      lve_desc_t desc = '0;
+      desc.port_id = 16'(port_id);
+      desc.length = 14'(length);
+      desc.offset = 18'(offset);
+      desc.last_frag = 1'($urandom_range(1));
+      desc.key_index = dir == 0 ? 2'($urandom_range(3)) : 2'(key_index);
+      desc.fcnt_low = 4'(frame);
+      packet.user = desc;
+      packet.fill(length);
+      return packet;
+    endfunction
+
+    function void apply_fault(lve_packet packet, fault_e kind);
+      lve_desc_t desc = packet.user;
+      int beats = packet.data.size();
+      packet.fault = kind;
+      case (kind)
+        FAULT_HEADER: desc.hdr_err = 1'b1;
+        FAULT_DESC_OFFSET: desc.offset = desc.offset | 18'(1 + $urandom_range(6));
+        FAULT_DESC_LENGTH: begin
+          desc.length = '0;
+          packet.data = packet.data[0:0];
+          packet.keep = '{8'h0F};
+          packet.last = '{1'b1};
+        end
+        FAULT_DESC_FRAME: desc.offset = 18'(env.frame_length[dir] + 8 * $urandom_range(16));
+        FAULT_UNKNOWN_PID: desc.port_id = 16'(env.unknown_pid(port));
+        FAULT_KEY_INDEX_3: desc.key_index = 2'd3;
+        FAULT_EMPTY_SLOT: desc.key_index = desc.key_index == 2'd1 ? 2'd2 : 2'd1;
+        FAULT_TLAST_EARLY: begin
+          int cut = $urandom_range(beats - 2);
+          packet.last[cut] = 1'b1;
+          packet.data = packet.data[0:cut];
+          packet.keep = packet.keep[0:cut];
+          packet.last = packet.last[0:cut];
+        end
+        FAULT_TLAST_LATE: begin
+          packet.keep[beats-1] = 8'hFF;
+          packet.last[beats-1] = 1'b0;
+          repeat ($urandom_range(4, 1)) packet.add_beat({$urandom(), $urandom()}, 8'hFF, 1'b0);
+          packet.keep[packet.keep.size()-1] = 8'h07;
+          packet.last[packet.last.size()-1] = 1'b1;
+        end
+        FAULT_KEEP: begin
+          int beat = $urandom_range(beats - 1);
+          packet.keep[beat] = packet.keep[beat] == 8'hFF ? 8'h7F : ((packet.keep[beat] << 1) | 8'h01);
+        end
+        default: ;
+      endcase
+      packet.user = desc;
+    endfunction
+
+    // Fault kinds that need a long fragment or a particular direction.
+    function bit fault_fits(fault_e kind, int length, bit encrypted);
+      case (kind)
+        FAULT_TLAST_EARLY, FAULT_TLAST_LATE, FAULT_KEEP: return length >= length_fault_min;
+        FAULT_KEY_INDEX_3: return dir == 1;
+        FAULT_EMPTY_SLOT: return dir == 1 && encrypted;
+        default: return 1'b1;
+      endcase
+    endfunction
+
+    function int pick_length(int room);
+      int length;
+      if ($urandom_range(99) < long_percent) length = long_length;
+      else length = $urandom_range(max_length, min_length);
+      if (length > room) length = room;
+      return length;
+    endfunction
+
+    task fragment(int port_id, int offset, int length, longint unsigned frame, int key_index);
+      lve_packet packet = make_fragment(port_id, offset, length, frame, key_index);
+      fault_e pending = FAULT_NONE;
+      foreach (faults[index]) begin
+        if (mark_fault) break;
+        if (faults[index] < FAULT_MARK_CORRUPT && fault_fits(faults[index], length, key_index != 0)) begin
+          pending = faults[index];
+          faults.delete(index);
+          break;
+        end
+      end
+      if (pending != FAULT_NONE) begin
+        apply_fault(packet, pending);
+        last_fault = pending;
+        probe_next_fragment = probes;
+        fault_in_frame = 1'b1;
+        env.faults_injected++;
+      end else if (probe_next_fragment && env.is_provisioned(port, port_id, dir)) begin
+        packet.probe = 1'b1;
+        packet.after = last_fault;
+        probe_next_fragment = 1'b0;
+      end
+      send(packet);
+    endtask
+
+    task frame_start(longint unsigned count);
+      bit lost = take_fault(FAULT_MARK_LOST);
+      bit corrupt = take_fault(FAULT_MARK_CORRUPT);
+      bit previous_fault = fault_in_frame;
+      lve_frame_mark_t mark = '0;
+      mark.kind = MARK_FRAME;
+      mark.fcnt = corrupt ? {16'($urandom()), 32'($urandom())} : count;
+      fault_in_frame = lost || corrupt;
+      mark_fault = lost || corrupt;
+      if (fault_in_frame) begin
+        env.faults_injected++;
+        last_fault = lost ? FAULT_MARK_LOST : FAULT_MARK_CORRUPT;
+        probe_next_fragment = 1'b0;
+      end else if (previous_fault) begin
+        probe_next_fragment = 1'b1;
+      end
+      if (!lost) send(make_mark(mark));
+    endtask
+
+    task ds_frame(longint unsigned count, longint unsigned frame_end);
+      int offset = 0;
+      int made = 0;
+      while (running && epoch == env.epoch && offset < env.frame_length[0] &&
+             (fragments_per_frame == 0 || made < fragments_per_frame)) begin
+        int length = pick_length(env.frame_length[0] - offset);
+        int port_id = env.pick_pid(port, -1, clear_percent, bcast_percent);
+        if (length < 1) break;
+        if (fragments_per_frame == 0 && lve_log::now() + (length + 7) / 8 + 4 >= frame_end) break;
+        fragment(port_id, offset, length, count, 0);
+        offset = ((offset + length + 7) / 8) * 8 + 8 * ($urandom_range(99) < 20 ? $urandom_range(4) : 0);
+        made++;
+      end
+    endtask
+
+    task us_frame(longint unsigned count, longint unsigned frame_end);
+      int offset = 0;
+      int made = 0;
+      while (running && epoch == env.epoch && offset + 8 < env.frame_length[1] &&
+             (fragments_per_frame == 0 || made < fragments_per_frame)) begin
+        int onu = env.pick_onu(port);
+        int window = $urandom_range(max_window, 64);
+        int cursor;
+        lve_burst_mark_t burst = '0;
+        if (window > env.frame_length[1] - offset) window = env.frame_length[1] - offset;
+        if (fragments_per_frame == 0 &&
+            lve_log::now() + (window / 8 + 8) * 4 >= frame_end) break;
+        burst.kind = MARK_BURST;
+        burst.offset = 18'(offset);
+        burst.length = 18'(window);
+        burst.onu = 7'(onu);
+        send(make_mark(burst));
+        cursor = offset;
+        repeat ($urandom_range(4, 1)) begin
+          int length;
+          int port_id;
+          int key_index;
+          if (cursor >= offset + window) break;
+          length = pick_length(offset + window - cursor);
+          port_id = env.pick_pid(port, onu, clear_percent, 0);
+          if (port_id < 0) break;
+          key_index = env.pid_encrypt(port, port_id) ? us_key_index(onu, count) : 0;
+          fragment(port_id, cursor, length, count, key_index);
+          made++;
+          cursor = ((cursor + length + 7) / 8) * 8;
+        end
+        offset = ((offset + window + 7) / 8) * 8 + 8 * $urandom_range(2);
+      end
+    endtask
+
+    task run();
+      running = 1'b1;
+      busy = 1'b1;
+      epoch = env.epoch;
+      frame_count = env.frame_base[port];
+      next_frame = lve_log::now() + 4;
+      clear_bus();
+      while (running && epoch == env.epoch) begin
+        longint unsigned count = frame_count;
+        longint unsigned frame_end;
+        wait_cycle(next_frame);
+        while (hold && running && epoch == env.epoch) @(posedge vif.clk);
+        if (!running || epoch != env.epoch) break;
+        next_frame = lve_log::now() + env.frame_cycles;
+        frame_end = next_frame;
+        if (take_fault(FAULT_RESTART)) begin
+          count = frame_count - 3;
+          env.faults_injected++;
+        end
+        frame_count = count + 1;
+        frame_start(count);
+        if (dir == 0) ds_frame(count, frame_end);
+        else us_frame(count, frame_end);
+      end
+      clear_bus();
+      busy = 1'b0;
+    endtask
+  endclass
+
+  // SCOREBOARD
+  class lve_scoreboard;
+    lve_env               env;
+    virtual lve_stream_if ds_in;
+    virtual lve_stream_if ds_out;
+    virtual lve_stream_if us_in;
+    virtual lve_stream_if us_out;
+    virtual lve_tb_ctl_if ctl;
+
+    expected_t            expected[PD_COUNT][$];
+    longint unsigned      input_bytes[PD_COUNT];
+    longint unsigned      input_beats[PD_COUNT];
+    longint unsigned      output_beats[PD_COUNT];
+    longint unsigned      dropped_beats[PD_COUNT];
+    longint unsigned      last_handshake[PD_COUNT];
+    bit                   held[PD_COUNT];
+    logic [63:0]          held_data[PD_COUNT];
+    logic [63:0]          held_user[PD_COUNT];
+    logic [7:0]           held_keep[PD_COUNT];
+    bit                   held_last[PD_COUNT];
+    int                   in_beat[PD_COUNT];
+    bit                   in_encrypt[PD_COUNT];
+    bit                   in_probe[PD_COUNT];
+    fault_e               in_after[PD_COUNT];
+    int                   out_equal_bytes[PD_COUNT];
+    int                   out_bytes[PD_COUNT];
+    bit                   out_bad[PD_COUNT];
+    int                   high_edges;
+
+    longint unsigned      latency_min = '1;
+    longint unsigned      latency_max;
+    longint unsigned      latency_beats;
+    longint unsigned      held_beats;
+    bit                   keystream_seen[bit [64:0]];
+    int                   keystream_limit = 400000;
+    int                   probes_recovered;
+    int                   probes_missed;
+    bit                   campaign;  // recovery misses are counted, not failed
+    int                   trace_pd = -1;
+    virtual lve_apb_if    apb;
+    longint unsigned      frames_out[PD_COUNT];
+
+    function new(lve_env env);
+      this.env = env;
+    endfunction
+
+    function void flush();
+      for (int pd = 0; pd < PD_COUNT; pd++) begin
+        expected[pd].delete();
+        input_bytes[pd] = 0;
+        input_beats[pd] = 0;
+        output_beats[pd] = 0;
+        dropped_beats[pd] = 0;
+        last_handshake[pd] = 0;
+        held[pd] = 0;
+        in_beat[pd] = 0;
+        out_equal_bytes[pd] = 0;
+        out_bytes[pd] = 0;
+        out_bad[pd] = 0;
+      end
+    endfunction
+
+    function int pending();
+      int total = 0;
+      for (int pd = 0; pd < PD_COUNT; pd++) total += expected[pd].size();
+      return total;
+    endfunction
+
+    function void miss(string what, string expected, string seen);
+      probes_missed++;
+      if (campaign) lve_log::note($sformatf("recovery miss, %s: expected %s, seen %s", what, expected, seen));
+      else lve_log::fail(what, expected, seen);
+    endfunction
+
+    // Nothing may pass while the engine is in reset or leaving it.
+    function void check_quiet(int ports);
+      for (int port = 0; port < ports; port++) begin
+        lve_log::check(!ds_in.tready[port], $sformatf("port %0d DS TREADY in reset", port), "0", "1");
+        lve_log::check(!ds_out.tvalid[port] && !us_out.tvalid[port],
+                       $sformatf("port %0d output TVALID in reset", port), "0", "1");
+      end
+      lve_log::check(!apb.pready, "PREADY in reset", "0", "1");
+    endfunction
+
+    function void take_input(int port, int dir, logic [63:0] data, logic [7:0] keep, bit last,
+                             logic [63:0] user, longint unsigned cycle);
+      int pd = 2 * port + dir;
+      longint unsigned out_data, out_user;
+      int out_keep, out_last;
+      int flags;
+      expected_t item;
+
+      flags = lve_model_beat(port, dir, data, int'(keep), int'(last), user, out_data, out_keep,
+                             out_last, out_user);
+      if (pd == trace_pd)
+        lve_log::note($sformatf("in  %016h/%02h/%0d/%016h flags %03h", data, keep, last, user, flags));
+      input_bytes[pd] += popcount8(keep);
+      input_beats[pd]++;
+      env.progress = cycle;
+
+      if (flags & BEAT_START) begin
+        lve_packet packet;
+        in_beat[pd] = 0;
+        in_probe[pd] = 1'b0;
+        if (env.sent[pd].size() > 0) begin
+          packet = env.sent[pd].pop_front();
+          in_probe[pd] = packet.probe;
+          in_after[pd] = packet.after;
+        end
+        in_encrypt[pd] = !(flags & BEAT_MARK) && env.pid_encrypt(port, int'(user[15:0]));
+      end
+
+      if (flags & BEAT_EMIT) begin
+        item.t = cycle;
+        item.data = out_data;
+        item.in_data = data;
+        item.keep = 8'(out_keep);
+        item.last = out_last != 0;
+        item.user = out_user;
+        item.flags = flags;
+        item.beat = in_beat[pd];
+        item.encrypt_provisioned = in_encrypt[pd];
+        item.probe = in_probe[pd];
+        expected[pd].push_back(item);
+      end else begin
+        dropped_beats[pd]++;
+      end
+
+      if ((flags & BEAT_END) && in_probe[pd] && !(flags & BEAT_MARK) &&
+          ((flags & BEAT_DROPPED) || ((flags >> 8) & 15) != 0)) begin
+        in_probe[pd] = 1'b0;
+        miss($sformatf("port %0d dir %0d recovery after %s in the model", port, dir,
+                       in_after[pd].name()), "class none",
+             $sformatf("class %0d", (flags >> 8) & 15));
+      end
+      in_beat[pd]++;
+    endfunction
+
+    function void fragment_done(int port, int dir, expected_t item, logic [63:0] user);
+      int pd = 2 * port + dir;
+      if (dir == 0 && item.encrypt_provisioned && !(item.flags & BEAT_MARK)) begin
+        lve_log::check(!(out_bytes[pd] >= 8 && out_equal_bytes[pd] == out_bytes[pd]),
+                       $sformatf("port %0d DS fragment of an encrypted port ID", port),
+                       "encrypted payload", "clear payload");
+      end
+      if (item.probe && ((item.flags >> 8) & 15) == 0) begin
+        if (!out_bad[pd] && !user[60]) probes_recovered++;
+        else miss($sformatf("port %0d dir %0d recovery", port, dir), "clean fragment",
+                  $sformatf("err %0d class %0d mismatch %0d", user[60], user[59:56], out_bad[pd]));
+      end
+      out_bytes[pd] = 0;
+      out_equal_bytes[pd] = 0;
+      out_bad[pd] = 0;
+    endfunction
+
+    function void compare(int port, int dir, expected_t item, logic [63:0] data, logic [7:0] keep,
+                          bit last, logic [63:0] user, longint unsigned cycle);
+      int pd = 2 * port + dir;
+      string where = $sformatf("port %0d %s beat in at %0d", port, dir ? "US" : "DS", item.t);
+      bit ok = data == item.data && keep == item.keep && last == item.last && user == item.user;
+      if (!ok) begin
+        out_bad[pd] = 1'b1;
+        lve_log::fail({where, " data/keep/last/tuser"},
+                      $sformatf("%016h/%02h/%0d/%016h", item.data, item.keep, item.last, item.user),
+                      $sformatf("%016h/%02h/%0d/%016h", data, keep, last, user));
+      end else begin
+        lve_log::checks++;
+      end
+
+      // rule 1: a keystream half seen twice means a counter block was reused
+      if ((item.flags & BEAT_CRYPT) && keep == 8'hFF && ok &&
+          keystream_seen.size() < keystream_limit) begin
+        bit [64:0] key = {1'(item.beat), data ^ item.in_data};
+        if (keystream_seen.exists(key))
+          lve_log::fail({where, " keystream"}, "never repeated", $sformatf("%016h again", key[63:0]));
+        keystream_seen[key] = 1'b1;
+      end
+
+      // rule 2: encrypted port IDs leave DS under a key
+      if (dir == 0 && item.encrypt_provisioned && !(item.flags & BEAT_MARK)) begin
+        lve_desc_t desc = user;
+        lve_log::check(desc.key_index != 2'd0, {where, " key index of an encrypted port ID"},
+                       "1 or 2", "0");
+        for (int lane = 0; lane < 8; lane++) begin
+          if (keep[lane]) begin
+            out_bytes[pd]++;
+            if (data[8*lane+:8] == item.in_data[8*lane+:8]) out_equal_bytes[pd]++;
+          end
+        end
+      end
+
+      if (item.flags & BEAT_FRAGMENT_END) fragment_done(port, dir, item, user);
+      if (item.flags & BEAT_MARK) frames_out[pd]++;
+      output_beats[pd]++;
+    endfunction
+
+    function void take_output(int port, int dir, bit valid, bit ready, logic [63:0] data,
+                              logic [7:0] keep, bit last, logic [63:0] user,
+                              longint unsigned cycle);
+      int pd = 2 * port + dir;
+      bit handshake = valid && (dir == 1 || ready);
+      longint unsigned eligible;
+
+      if (pd == trace_pd && valid)
+        lve_log::note($sformatf("out %016h/%02h/%0d/%016h ready %0d", data, keep, last, user, ready));
+
+      // a held DS beat must stay put
+      if (dir == 0 && held[pd]) begin
+        lve_log::check(valid && data == held_data[pd] && user == held_user[pd] &&
+                       keep == held_keep[pd] && last == held_last[pd],
+                       $sformatf("port %0d DS output held beat", port), "stable",
+                       valid ? "changed" : "dropped TVALID");
+      end
+      held[pd] = dir == 0 && valid && !ready;
+      held_data[pd] = data;
+      held_user[pd] = user;
+      held_keep[pd] = keep;
+      held_last[pd] = last;
+
+      if (expected[pd].size() == 0) begin
+        if (handshake)
+          lve_log::fail($sformatf("port %0d %s output", port, dir ? "US" : "DS"), "no beat",
+                        $sformatf("%016h/%02h/%0d/%016h", data, keep, last, user));
+        return;
+      end
+
+      eligible = expected[pd][0].t + env.latency;
+      if (dir == 0 && last_handshake[pd] + 1 > eligible) eligible = last_handshake[pd] + 1;
+
+      if (handshake) begin
+        expected_t item = expected[pd].pop_front();
+        if (!item.late && (cycle < eligible || (dir == 1 && cycle != eligible)))
+          lve_log::fail($sformatf("port %0d %s output cycle of beat in at %0d", port,
+                                  dir ? "US" : "DS", item.t), $sformatf("%0d", eligible),
+                        $sformatf("%0d", cycle));
+        if (eligible == item.t + env.latency) begin
+          longint unsigned latency = cycle - item.t;
+          if (cycle == eligible || dir == 1) begin
+            if (latency < latency_min) latency_min = latency;
+            if (latency > latency_max) latency_max = latency;
+            latency_beats++;
+          end else begin
+            held_beats++;
+          end
+        end else begin
+          held_beats++;
+        end
+        last_handshake[pd] = cycle;
+        env.progress = cycle;
+        compare(port, dir, item, data, keep, last, user, cycle);
+      end else if (cycle >= eligible && (dir == 1 || ready) && !expected[pd][0].late) begin
+        // Reported once; the beat stays at the head so that a late beat does not shift the rest.
+        expected[pd][0].late = 1'b1;
+        out_bad[pd] = 1'b1;
+        lve_log::fail($sformatf("port %0d %s output beat in at %0d", port, dir ? "US" : "DS",
+                                expected[pd][0].t),
+                      $sformatf("%016h/%02h/%0d/%016h at %0d", expected[pd][0].data,
+                                expected[pd][0].keep, expected[pd][0].last, expected[pd][0].user,
+                                eligible), "no beat");
+      end
+    endfunction
+
+    task run();
+      forever begin
+        longint unsigned cycle;
+        @(posedge ctl.clk);
+        cycle = ctl.cycle;
+        high_edges = ctl.rst_n ? high_edges + 1 : 0;
+        env.live = high_edges >= 3;
+        if (!env.live) begin
+          // From a random start state the outputs settle at the first clock edge in reset.
+          if (cycle > 0) check_quiet(env.ports);
+          continue;
+        end
+        for (int port = 0; port < env.ports; port++) begin
+          // US ahead of DS, the order of the port merge
+          if (us_in.tvalid[port])
+            take_input(port, 1, us_in.tdata[port], us_in.tkeep[port], us_in.tlast[port],
+                       us_in.tuser[port], cycle);
+          if (ds_in.tvalid[port] && ds_in.tready[port])
+            take_input(port, 0, ds_in.tdata[port], ds_in.tkeep[port], ds_in.tlast[port],
+                       ds_in.tuser[port], cycle);
+          take_output(port, 1, us_out.tvalid[port], 1'b1, us_out.tdata[port], us_out.tkeep[port],
+                      us_out.tlast[port], us_out.tuser[port], cycle);
+          take_output(port, 0, ds_out.tvalid[port], ds_out.tready[port], ds_out.tdata[port],
+                      ds_out.tkeep[port], ds_out.tlast[port], ds_out.tuser[port], cycle);
+        end
+      end
+    endtask
+  endclass
+
+  // ENVIRONMENT
+  class lve_env;
+    virtual lve_tb_ctl_if ctl;
+    virtual lve_apb_if    apb_vif;
+    virtual lve_stream_if ds_in;
+    virtual lve_stream_if ds_out;
+    virtual lve_stream_if us_in;
+    virtual lve_stream_if us_out;
+
+    int                   ports;
+    int                   pipelines;
+    int                   latency;
+    lve_apb_driver        apb;
+    lve_scoreboard        scoreboard;
+    lve_framer            framers[PD_COUNT];
+    lve_sink              sinks[MAX_PORTS];
+
+    bit                   live;
+    int                   epoch;
+    bit                   gate[MAX_PORTS];
+    lve_packet            sent[PD_COUNT][$];
+    longint unsigned      progress;
+    longint unsigned      frame_base[MAX_PORTS];
+    int                   frame_cycles = 1200;
+    int                   frame_length[2] = '{4096, 2048};
+    int                   grace = 2;
+    int                   policy;
+    int                   faults_injected;
+    bit                   traffic_on;
+
+    shadow_entry_t        shadow[MAX_PORTS][int];
+    int                   pid_list[MAX_PORTS][$];
+    int                   onus_used = 6;
+    int                   pids_per_onu = 2;
+    int                   commands;
+    int                   commands_ok;
+    int                   command_mismatches;
+    bit                   command_done_seen;
+
+    function new(virtual lve_tb_ctl_if ctl, virtual lve_apb_if apb_vif,
+                 virtual lve_stream_if ds_in, virtual lve_stream_if ds_out,
+                 virtual lve_stream_if us_in, virtual lve_stream_if us_out, int ports,
+                 int pipelines, int latency);
+      this.ctl = ctl;
+      this.apb_vif = apb_vif;
+      this.ds_in = ds_in;
+      this.ds_out = ds_out;
+      this.us_in = us_in;
+      this.us_out = us_out;
+      this.ports = ports;
+      this.pipelines = pipelines;
+      this.latency = latency;
+      apb = new(apb_vif, this);
+      scoreboard = new(this);
+      scoreboard.ds_in = ds_in;
+      scoreboard.ds_out = ds_out;
+      scoreboard.us_in = us_in;
+      scoreboard.us_out = us_out;
+      scoreboard.ctl = ctl;
+      scoreboard.apb = apb_vif;
+      for (int port = 0; port < ports; port++) begin
+        framers[2*port] = new(this, ds_in, port, 0);
+        framers[2*port+1] = new(this, us_in, port, 1);
+        sinks[port] = new(ds_out, port);
+        frame_base[port] = {16'($urandom_range(16'h7FFF)), 32'($urandom())};
+      end
+      lve_model_init(ports);
+    endfunction
+
+    // PROVISIONING SHADOW
+    function bit pid_encrypt(int port, int port_id);
+      if (!shadow[port].exists(port_id)) return 1'b0;
+      return shadow[port][port_id].encrypt;
+    endfunction
+
+    function bit is_provisioned(int port, int port_id, int dir);
+      if (!shadow[port].exists(port_id)) return 1'b0;
+      return dir == 0 || !shadow[port][port_id].bcast;
+    endfunction
+
+    function int unknown_pid(int port);
+      int port_id;
+      do port_id = $urandom_range(16'hFFFF); while (shadow[port].exists(port_id));
+      return port_id;
+    endfunction
+
+    function int pick_onu(int port);
+      return $urandom_range(onus_used - 1);
+    endfunction
+
+    // onu < 0 picks from every entry; clear and broadcast entries by percentage.
+    function int pick_pid(int port, int onu, int clear_percent, int bcast_percent);
+      int candidates[$];
+      int fallback[$];
+      bit want_clear = $urandom_range(99) < clear_percent;
+      bit want_bcast = $urandom_range(99) < bcast_percent;
+      for (int index = 0; index < pid_list[port].size(); index++) begin
+        int port_id = pid_list[port][index];
+        shadow_entry_t entry = shadow[port][port_id];
+        if (onu >= 0 && (entry.bcast || entry.onu != onu)) continue;
+        if (onu < 0 && !entry.bcast && want_bcast) continue;
+        fallback.push_back(port_id);
+        if (onu < 0 && entry.bcast != want_bcast) continue;
+        if (!entry.bcast && entry.encrypt == want_clear) continue;
+        candidates.push_back(port_id);
+      end
+      if (candidates.size() == 0) candidates = fallback;
+      if (candidates.size() == 0) return -1;
+      return candidates[$urandom_range(candidates.size() - 1)];
+    endfunction
+
+    // RESET AND BRING-UP
+    task reset(int cycles = 10);
+      epoch++;
+      foreach (framers[pd]) if (framers[pd] != null) framers[pd].running = 1'b0;
+      @(negedge ctl.clk);
+      ctl.rst_n = 1'b0;
+      apb.idle();
+      for (int port = 0; port < MAX_PORTS; port++) begin
+        ds_in.tvalid[port] <= 1'b0;
+        us_in.tvalid[port] <= 1'b0;
+        ds_out.tready[port] <= 1'b1;
+      end
+      repeat (cycles) @(posedge ctl.clk);
+      lve_model_reset();
+      scoreboard.flush();
+      foreach (sent[pd]) sent[pd].delete();
+      foreach (gate[port]) gate[port] = 1'b0;
+      for (int port = 0; port < MAX_PORTS; port++) begin
+        shadow[port].delete();
+        pid_list[port].delete();
+      end
+      command_done_seen = 1'b0;
+      ctl.rst_n <= 1'b1;
+    endtask
+
+    task wait_ready(int limit = 5000);
+      int status = 0;
+      int polls = 0;
+      do begin
+        apb.read(reg_addr("STATUS"), status);
+        polls++;
+        if (polls > limit) $fatal(1, "seed=%0d cycle=%0d STATUS.ready never rose (0x%08h)",
+                                  lve_log::seed, lve_log::now(), status);
+      end while (!lve_reg_status_ready(status));
+      lve_log::check(lve_reg_status_selftest_done(status) && !lve_reg_status_selftest_failed(status),
+                     "STATUS self-test", "done, passed", $sformatf("0x%08h", status));
+      lve_model_set_ready(1);
+    endtask
+
+    task check_identity();
+      int value;
+      apb.read(reg_addr("ID"), value);
+      lve_log::check_value("ID", lve_reg("ID_VALUE"), 32'(value));
+      apb.read(reg_addr("VERSION"), value);
+      lve_log::check_value("VERSION", lve_reg("VERSION_VALUE"), 32'(value));
+      apb.read(reg_addr("CONFIG"), value);
+      lve_log::check_value("CONFIG.ports", ports, lve_reg_config_ports(value));
+      lve_log::check_value("CONFIG.pipelines", pipelines, lve_reg_config_pipelines(value));
+      apb.read(reg_addr("FRAME_LEN_DS"), value);
+      lve_log::check_value("FRAME_LEN_DS reset", lve_reg("FRAME_LEN_RESET"), 32'(value));
+      apb.read(reg_addr("GRACE"), value);
+      lve_log::check_value("GRACE reset", lve_reg("GRACE_RESET"), 32'(value));
+    endtask
+
+    // COMMANDS
+    // The port's traffic pauses around every command, so that no fragment is
+    // accepted in the window where its order against the command is free.
+    task command(int opcode, int port, int port_id, int entry, logic [127:0] key,
+                 longint unsigned frame, output int result, input int expect_result = -1);
+      int expected, expected_read, status, read_word, polls;
+      bit slverr;
+      int rdata;
+      gate[port] = 1'b1;
+      if (traffic_on) repeat (20) @(posedge ctl.clk);
+
+      apb.write(reg_addr("CMD_PORT_ID"), port_id);
+      apb.write(reg_addr("CMD_ENTRY"), entry);
+      if (opcode == lve_reg("OP_ANNOUNCE")) begin
+        apb.write(reg_addr("CMD_FRAME_LO"), int'(frame[31:0]));
+        apb.write(reg_addr("CMD_FRAME_HI"), int'(frame[47:32]));
+      end
+      if (opcode == lve_reg("OP_KEY_LOAD")) begin
+        for (int word = 0; word < 4; word++)
+          apb.write(reg_addr($sformatf("KEY%0d", word)), lve_reg_key_word(key, word),
+                    3'(lve_reg("KEY_PPROT")));
+      end
+
+      expected = lve_model_command(opcode, port, port_id, entry, key, frame, expected_read);
+      apb.access(1'b1, reg_addr("CMD"), lve_reg_cmd(opcode, port), rdata, slverr);
+      lve_log::check(!slverr, $sformatf("CMD write op %0d port %0d", opcode, port), "accepted",
+                     "PSLVERR");
+      polls = 0;
+      do begin
+        apb.read(reg_addr("CMD_STATUS"), status);
+        polls++;
+        if (polls > 2000) $fatal(1, "seed=%0d cycle=%0d command op %0d never finished",
+                                 lve_log::seed, lve_log::now(), opcode);
+      end while (lve_reg_cmd_busy(status));
+      result = lve_reg_cmd_result(status);
+      commands++;
+      if (result == lve_reg("RES_OK")) commands_ok++;
+      command_done_seen = 1'b1;
+      lve_log::check(lve_reg_cmd_done(status), $sformatf("CMD_STATUS.done op %0d", opcode), "1",
+                     $sformatf("0x%08h", status));
+      if (result != expected) command_mismatches++;
+      lve_log::check(result == expected, $sformatf("result of op %0d port %0d id %04h entry %04h frame %0d",
+                                                   opcode, port, port_id, entry, frame),
+                     $sformatf("%0d", expected), $sformatf("%0d", result));
+      if (expect_result >= 0)
+        lve_log::check(expected == expect_result, $sformatf("model result of op %0d", opcode),
+                       $sformatf("%0d", expect_result), $sformatf("%0d", expected));
+      if (opcode == lve_reg("OP_READ") && expected == lve_reg("RES_OK")) begin
+        apb.read(reg_addr("CMD_READ"), read_word);
+        lve_log::check_value($sformatf("CMD_READ of %04h", port_id), 32'(expected_read),
+                             32'(read_word));
+      end
+      gate[port] = 1'b0;
+    endtask
+
+    task insert(int port, int port_id, int onu, bit bcast, bit encrypt);
+      int result;
+      command(lve_reg("OP_INSERT"), port, port_id, lve_reg_entry(onu, bcast, encrypt, 0), '0, 0,
+              result);
+      if (result == lve_reg("RES_OK")) begin
+        shadow[port][port_id] = '{onu, bcast, encrypt};
+        pid_list[port].push_back(port_id);
+      end
+    endtask
+
+    task key_load(int port, int context_index, int slot, logic [127:0] key, output int result);
+      int entry = lve_reg_entry(context_index % 128, context_index == BCAST_CONTEXT, 0, slot);
+      command(lve_reg("OP_KEY_LOAD"), port, 0, entry, key, 0, result);
+    endtask
+
+    task announce(int port, int context_index, int slot, longint unsigned frame,
+                  output int result);
+      int entry = lve_reg_entry(context_index % 128, context_index == BCAST_CONTEXT, 0, slot);
+      command(lve_reg("OP_ANNOUNCE"), port, 0, entry, '0, frame, result);
+    endtask
+
+    function longint unsigned next_switch_frame(int port, int ahead);
+      longint unsigned ds, us, top;
+      int ds_valid = lve_model_confirmed(port, 0, ds);
+      int us_valid = lve_model_confirmed(port, 1, us);
+      top = frame_base[port];
+      if (ds_valid && ds > top) top = ds;
+      if (us_valid && us > top) top = us;
+      return top + ahead;
+    endfunction
+
+    task configure(int policy_bits);
+      policy = policy_bits & lve_reg("US_POLICY_MASK");
+      apb.write(reg_addr("FRAME_LEN_DS"), frame_length[0]);
+      apb.write(reg_addr("FRAME_LEN_US"), frame_length[1]);
+      apb.write(reg_addr("GRACE"), grace);
+      apb.write(reg_addr("US_POLICY"), policy);
+      begin
+        int value;
+        apb.read(reg_addr("US_POLICY"), value);
+        lve_log::check_value("US_POLICY read back", policy, 32'(value));
+        apb.read(reg_addr("FRAME_LEN_US"), value);
+        lve_log::check_value("FRAME_LEN_US read back", frame_length[1], 32'(value));
+      end
+    endtask
+
+    // Port IDs per ONU, one broadcast port ID, and a key in slot A of every context.
+    task provision(int port, int clear_percent = 30);
+      int result;
+      for (int onu = 0; onu < onus_used; onu++) begin
+        for (int index = 0; index < pids_per_onu; index++) begin
+          int port_id = unknown_pid(port);
+          insert(port, port_id, onu, 1'b0, index == 0 || $urandom_range(99) >= clear_percent);
+        end
+        key_load(port, onu, 0, random_key(), result);
+      end
+      insert(port, unknown_pid(port), 0, 1'b1, 1'b1);
+      key_load(port, BCAST_CONTEXT, 0, random_key(), result);
+    endtask
+
+    // TRAFFIC
+    task start_traffic();
+      traffic_on = 1'b1;
+      for (int pd = 0; pd < 2 * ports; pd++) begin
+        automatic lve_framer framer = framers[pd];
+        framer.running = 1'b1;
+        fork
+          framer.run();
+        join_none
+      end
+      for (int port = 0; port < ports; port++) begin
+        automatic lve_sink sink = sinks[port];
+        fork
+          sink.run();
+        join_none
+      end
+    endtask
+
+    task stop_traffic(int drain_limit = 20000);
+      int waited = 0;
+      for (int pd = 0; pd < 2 * ports; pd++) framers[pd].running = 1'b0;
+      for (int pd = 0; pd < 2 * ports; pd++)
+        while (framers[pd].busy) @(posedge ctl.clk);
+      for (int port = 0; port < ports; port++) sinks[port].mode = SINK_READY;
+      while (scoreboard.pending() > 0 && waited < drain_limit) begin
+        @(posedge ctl.clk);
+        waited++;
+      end
+      repeat (latency + 16) @(posedge ctl.clk);
+      for (int pd = 0; pd < 2 * ports; pd++)
+        lve_log::check(scoreboard.expected[pd].size() == 0,
+                       $sformatf("pd %0d drained", pd), "no beat left",
+                       $sformatf("%0d beats left", scoreboard.expected[pd].size()));
+      for (int port = 0; port < ports; port++) sinks[port].running = 1'b0;
+      traffic_on = 1'b0;
+      repeat (2) @(posedge ctl.clk);
+    endtask
+
+    // Waits until no framer holds a fault or an open recovery probe.
+    task wait_faults_done();
+      bit pending;
+      do begin
+        @(posedge ctl.clk);
+        pending = 1'b0;
+        for (int pd = 0; pd < 2 * ports; pd++)
+          pending |= framers[pd].faults.size() != 0 || framers[pd].probe_next_fragment ||
+                     framers[pd].fault_in_frame;
+      end while (pending);
+    endtask
+
+    // END OF TEST
+    task read_counter(int port, int dir, int cls, output longint unsigned frags,
+                      output longint unsigned bytes);
+      apb.write(reg_addr("CNT_SEL"), lve_reg_cnt_sel(cls, port, dir));
+      apb.read_wide(reg_addr("CNT_FRAGS_LO"), reg_addr("CNT_FRAGS_HI"), frags);
+      apb.read_wide(reg_addr("CNT_BYTES_LO"), reg_addr("CNT_BYTES_HI"), bytes);
+    endtask
+
+    task check_counters(output int irq_expected);
+      int classes = lve_reg("CLASSES");
+      irq_expected = 0;
+      for (int port = 0; port < ports; port++) begin
+        for (int dir = 0; dir < 2; dir++) begin
+          longint unsigned byte_sum = 0;
+          for (int cls = 0; cls < classes; cls++) begin
+            longint unsigned frags, bytes, model_frags, model_bytes;
+            read_counter(port, dir, cls, frags, bytes);
+            lve_model_counter(port, dir, cls, model_frags, model_bytes);
+            lve_log::check_value($sformatf("port %0d dir %0d class %0d fragments", port, dir, cls),
+                                 model_frags, frags);
+            lve_log::check_value($sformatf("port %0d dir %0d class %0d bytes", port, dir, cls),
+                                 model_bytes, bytes);
+            byte_sum += bytes;
+            if (cls > 0 && (model_frags != 0 || model_bytes != 0)) irq_expected |= 1 << cls;
+          end
+          // rule 3: every input byte sent once or counted once
+          lve_log::check_value($sformatf("port %0d dir %0d input bytes against counters", port, dir),
+                               scoreboard.input_bytes[2*port+dir], byte_sum);
+        end
+      end
+    endtask
+
+    task final_checks();
+      int irq_expected, irq_status;
+      check_counters(irq_expected);
+      if (command_done_seen) irq_expected |= lve_reg("IRQ_CMD_DONE");
+      apb.read(reg_addr("IRQ_STATUS"), irq_status);
+      lve_log::check_value("IRQ_STATUS", irq_expected, 32'(irq_status));
+      lve_log::check_value("model rule violations", 0, lve_model_violations());
+      lve_log::check(command_mismatches == 0, "command results", "all as the model",
+                     $sformatf("%0d differ", command_mismatches));
+    endtask
+
+    function void report_traffic();
+      for (int pd = 0; pd < 2 * ports; pd++) begin
+        lve_log::note($sformatf("pd %0d: %0d beats in, %0d out, %0d dropped, %0d bytes, %0d marks out",
+                                pd, scoreboard.input_beats[pd], scoreboard.output_beats[pd],
+                                scoreboard.dropped_beats[pd], scoreboard.input_bytes[pd],
+                                scoreboard.frames_out[pd]));
+      end
+      lve_log::note($sformatf("%0d commands, %0d ok, %0d blocks encrypted by the model", commands,
+                              commands_ok, lve_model_blocks()));
+      lve_log::note($sformatf("latency of %0d unheld beats: min %0d max %0d, %0d beats held",
+                              scoreboard.latency_beats, scoreboard.latency_min,
+                              scoreboard.latency_max, scoreboard.held_beats));
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,662 @@
+package lve_tb_tests_pkg;
+
+  import lve_pkg::*;
+  import lve_tb_pkg::*;
+
+  class lve_test;
+    lve_env          env;
+    longint unsigned cycles = 8000;
+    longint unsigned cycle_limit = 400000;
+    longint unsigned stall_limit = 20000;
+    bit              apb_lock;
+
+    function new(lve_env env);
+      this.env = env;
+    endfunction
+
+    virtual task body();
+    endtask
+
+    task wait_cycles(longint unsigned count);
+      repeat (count) @(posedge env.ctl.clk);
+    endtask
+
+    task bring_up(int policy);
+      env.reset();
+      env.wait_ready();
+      env.check_identity();
+      env.configure(policy);
+      for (int port = 0; port < env.ports; port++) env.provision(port);
+    endtask
+
+    task finish();
+      env.stop_traffic();
+      lock();
+      env.final_checks();
+      env.report_traffic();
+      unlock();
+    endtask
+
+    task lock();
+      while (apb_lock) @(posedge env.ctl.clk);
+      apb_lock = 1'b1;
+    endtask
+
+    task unlock();
+      apb_lock = 1'b0;
+    endtask
+
+    // New key into the slot DS is not using, then a switch to it.
+    task switch_context(int port, int context_index, int ahead);
+      int ds_active, us_active, record, target, ds_taken, us_taken, result;
+      longint unsigned frame, window_end;
+      void'(lve_model_context(port, context_index, ds_active, us_active, record, target, ds_taken,
+                              us_taken, frame, window_end));
+      lock();
+      env.key_load(port, context_index, 1 - ds_active, random_key(), result);
+      env.announce(port, context_index, 1 - ds_active, env.next_switch_frame(port, ahead), result);
+      unlock();
+    endtask
+
+    task switch_all(int port, int rounds, int spacing);
+      repeat (rounds) begin
+        for (int onu = 0; onu <= env.onus_used; onu++) begin
+          wait_cycles($urandom_range(spacing, spacing / 4));
+          if (!env.framers[2*port].running) return;
+          switch_context(port, onu == env.onus_used ? BCAST_CONTEXT : onu, $urandom_range(3, 2));
+        end
+      end
+    endtask
+
+    task wait_confirmed(int port, int dir, longint unsigned frame);
+      longint unsigned count;
+      while (!lve_model_confirmed(port, dir, count) || count < frame) wait_cycles(16);
+    endtask
+
+    task wait_all_confirmed();
+      for (int port = 0; port < env.ports; port++) begin
+        wait_confirmed(port, 0, env.frame_base[port] + 1);
+        wait_confirmed(port, 1, env.frame_base[port] + 1);
+      end
+    endtask
+
+    function void set_framers(pace_e pace, int min_length, int max_length, int long_percent,
+                              int clear_percent);
+      for (int pd = 0; pd < 2 * env.ports; pd++) begin
+        env.framers[pd].pace = pd % 2 ? PACE_LINE : pace;
+        env.framers[pd].min_length = min_length;
+        env.framers[pd].max_length = max_length;
+        env.framers[pd].long_percent = long_percent;
+        env.framers[pd].clear_percent = clear_percent;
+      end
+    endfunction
+
+    function void set_sinks(sink_e mode, int ready_percent);
+      for (int port = 0; port < env.ports; port++) begin
+        env.sinks[port].mode = mode;
+        env.sinks[port].ready_percent = ready_percent;
+      end
+    endfunction
+
+    function void class_total(int cls, output longint unsigned frags);
+      frags = 0;
+      for (int port = 0; port < env.ports; port++)
+        for (int dir = 0; dir < 2; dir++) begin
+          longint unsigned count, bytes;
+          lve_model_counter(port, dir, cls, count, bytes);
+          frags += count;
+        end
+    endfunction
+  endclass
+
+  // SMOKE
+  class lve_test_smoke extends lve_test;
+    function new(lve_env env);
+      super.new(env);
+      cycles = 8000;
+    endfunction
+
+    virtual task body();
+      bring_up(8'b0101_0100);
+      set_framers(PACE_FULL, 1, 200, 5, 30);
+      set_sinks(SINK_RANDOM, 80);
+      env.start_traffic();
+      wait_cycles(cycles);
+      finish();
+    endtask
+  endclass
+
+  // RANDOM
+  class lve_test_random extends lve_test;
+    function new(lve_env env);
+      super.new(env);
+      cycles = 30000;
+    endfunction
+
+    virtual task body();
+      bring_up($urandom_range(255));
+      set_framers(PACE_FULL, 1, 400, 5, 30);
+      set_sinks(SINK_RANDOM, 75);
+      env.start_traffic();
+      for (int port = 0; port < env.ports; port++) begin
+        automatic int p = port;
+        fork
+          switch_all(p, 1, int'(cycles / 4) / (env.onus_used + 1));
+        join_none
+      end
+      wait_cycles(cycles);
+      finish();
+      check_switches_taken();
+    endtask
+
+    // Every port must have moved some contexts to their new key under traffic.
+    function void check_switches_taken();
+      for (int port = 0; port < env.ports; port++) begin
+        int taken = 0;
+        for (int context_index = 0; context_index <= BCAST_CONTEXT; context_index++) begin
+          int ds_active, us_active, record, target, ds_taken, us_taken;
+          longint unsigned frame, window_end;
+          void'(lve_model_context(port, context_index, ds_active, us_active, record, target,
+                                  ds_taken, us_taken, frame, window_end));
+          if (record && ds_taken && us_taken) taken++;
+        end
+        lve_log::check(taken > 0, $sformatf("port %0d switches taken", port), "at least one",
+                       "none");
+        lve_log::note($sformatf("port %0d: %0d contexts switched in both directions", port, taken));
+      end
+    endfunction
+  endclass
+
+  // LATENCY
+  class lve_test_latency extends lve_test;
+    function new(lve_env env);
+      super.new(env);
+      cycles = 6000;
+    endfunction
+
+    virtual task body();
+      bring_up(0);
+      set_framers(PACE_FULL, 1, 300, 5, 20);
+      set_sinks(SINK_READY, 100);
+      env.start_traffic();
+      wait_cycles(cycles);
+      finish();
+      lve_log::check(env.scoreboard.latency_beats > 1000, "latency sample", "over 1000 beats",
+                     $sformatf("%0d", env.scoreboard.latency_beats));
+      lve_log::check(env.scoreboard.latency_min == env.latency &&
+                     env.scoreboard.latency_max == env.latency, "latency of unheld beats",
+                     $sformatf("%0d", env.latency),
+                     $sformatf("%0d to %0d", env.scoreboard.latency_min, env.scoreboard.latency_max));
+      lve_log::note($sformatf("latency min %0d max %0d variation %0d over %0d beats",
+                              env.scoreboard.latency_min, env.scoreboard.latency_max,
+                              env.scoreboard.latency_max - env.scoreboard.latency_min,
+                              env.scoreboard.latency_beats));
+    endtask
+  endclass
+
+  // BACKPRESSURE
+  class lve_test_backpressure extends lve_test;
+    function new(lve_env env);
+      super.new(env);
+      cycles = 20000;
+    endfunction
+
+    virtual task body();
+      longint unsigned deadline;
+      bring_up(0);
+
+      // long holds on encrypted traffic
+      set_framers(PACE_FULL, 16, 256, 5, 0);
+      for (int pd = 0; pd < 2 * env.ports; pd++) env.framers[pd].idle_percent = 0;
+      for (int port = 0; port < env.ports; port++) begin
+        env.sinks[port].mode = SINK_HOLD;
+        env.sinks[port].hold_cycles = $urandom_range(600, 300);
+        env.sinks[port].hold_every = 400;
+      end
+      env.start_traffic();
+      wait_cycles(cycles / 2);
+
+      // short clear and encrypted fragments against the record pool
+      set_framers(PACE_FULL, 1, 8, 0, 50);
+      wait_cycles(cycles / 2);
+      finish();
+
+      class_total(lve_reg("CLASS_DEADLINE"), deadline);
+      lve_log::check_value("deadline fragments", 0, deadline);
+      lve_log::check(env.scoreboard.held_beats > 1000, "held DS beats", "over 1000",
+                     $sformatf("%0d", env.scoreboard.held_beats));
+    endtask
+  endclass
+
+  // ERRORS
+  class lve_test_errors extends lve_test;
+    localparam fault_e FAULTS[12] = '{
+      FAULT_HEADER, FAULT_DESC_OFFSET, FAULT_DESC_LENGTH, FAULT_DESC_FRAME, FAULT_UNKNOWN_PID,
+      FAULT_KEY_INDEX_3, FAULT_EMPTY_SLOT, FAULT_TLAST_EARLY, FAULT_TLAST_LATE, FAULT_KEEP,
+      FAULT_MARK_CORRUPT, FAULT_MARK_LOST
+    };
+
+    function new(lve_env env);
+      super.new(env);
+      cycles = 12000;
+    endfunction
+
+    task expect_command(int opcode, int port, int port_id, int entry, longint unsigned frame,
+                        int expected, string what);
+      int result;
+      env.command(opcode, port, port_id, entry, random_key(), frame, result, expected);
+      lve_log::check(result == expected, what, $sformatf("result %0d", expected),
+                     $sformatf("result %0d", result));
+    endtask
+
+    task faults_phase();
+      for (int round = 0; round < $size(FAULTS); round++) begin
+        for (int pd = 0; pd < 2 * env.ports; pd++) begin
+          fault_e kind = FAULTS[(round + pd) % $size(FAULTS)];
+          if (pd % 2 == 0 && (kind == FAULT_KEY_INDEX_3 || kind == FAULT_EMPTY_SLOT))
+            kind = FAULT_TLAST_LATE;
+          env.framers[pd].faults.push_back(kind);
+        end
+        wait_cycles(env.frame_cycles);
+      end
+      wait_cycles(2 * env.frame_cycles);
+    endtask
+
+    task restart_phase();
+      longint unsigned reuse_before, reuse_after;
+      env.wait_faults_done();
+      class_total(lve_reg("CLASS_REUSE"), reuse_before);
+      for (int pd = 0; pd < 2 * env.ports; pd++) env.framers[pd].faults.push_back(FAULT_RESTART);
+      wait_cycles(3 * env.frame_cycles);
+      class_total(lve_reg("CLASS_REUSE"), reuse_after);
+      lve_log::check(reuse_after > reuse_before, "replayed frame counts", "reuse errors",
+                     $sformatf("%0d", reuse_after - reuse_before));
+    endtask
+
+    // Refused announcements and key loads on ONU 0 of port 0.
+    task switch_phase();
+      int ok = lve_reg("RES_OK");
+      int slot_a = lve_reg_entry(0, 0, 0, 0);
+      int slot_b = lve_reg_entry(0, 0, 0, 1);
+      int op_load = lve_reg("OP_KEY_LOAD");
+      int op_announce = lve_reg("OP_ANNOUNCE");
+      longint unsigned switch_frame, count;
+
+      expect_command(op_load, 0, 0, slot_a, 0, lve_reg("RES_IN_USE"), "key load into active A");
+      expect_command(op_load, 0, 0, slot_b, 0, ok, "key load B");
+      void'(lve_model_confirmed(0, 0, count));
+      expect_command(op_announce, 0, 0, slot_b, count, lve_reg("RES_PAST"), "announce in the past");
+      expect_command(op_announce, 0, 0, lve_reg_entry(100, 0, 0, 1), env.next_switch_frame(0, 3),
+                     lve_reg("RES_EMPTY"), "announce onto an empty slot");
+      switch_frame = env.next_switch_frame(0, 2);
+      expect_command(op_announce, 0, 0, slot_b, switch_frame, ok, "announce B");
+      expect_command(op_load, 0, 0, slot_b, 0, lve_reg("RES_PENDING"), "key load into pending B");
+      expect_command(op_announce, 0, 0, slot_a, switch_frame, lve_reg("RES_ACTIVE"),
+                     "announce onto active A");
+
+      // DS ahead of US: half taken
+      env.framers[1].hold = 1'b1;
+      wait_confirmed(0, 0, switch_frame);
+      expect_command(op_announce, 0, 0, slot_a, env.next_switch_frame(0, 3), lve_reg("RES_HALF"),
+                     "announce while half taken");
+      env.framers[1].hold = 1'b0;
+
+      // US grace window
+      wait_confirmed(0, 1, switch_frame);
+      expect_command(op_load, 0, 0, slot_a, 0, lve_reg("RES_KEY_GRACE"), "key load A in grace");
+      expect_command(op_announce, 0, 0, slot_a, env.next_switch_frame(0, 3),
+                     lve_reg("RES_SWITCH_GRACE"), "announce in grace");
+      wait_confirmed(0, 1, switch_frame + env.grace + 1);
+      wait_confirmed(0, 0, switch_frame + env.grace + 1);
+      expect_command(op_announce, 0, 0, slot_a, env.next_switch_frame(0, 3), lve_reg("RES_STALE"),
+                     "announce onto retired A");
+      expect_command(op_announce, 0, 0, slot_b, env.next_switch_frame(0, 3), lve_reg("RES_ACTIVE"),
+                     "announce onto active B");
+      expect_command(op_load, 0, 0, slot_a, 0, ok, "key load A after grace");
+      expect_command(op_announce, 0, 0, slot_a, env.next_switch_frame(0, 2), ok, "announce A");
+    endtask
+
+    task classifier_phase();
+      int port_id = env.pid_list[0][0];
+      int absent = env.unknown_pid(0);
+      expect_command(lve_reg("OP_INSERT"), 0, port_id, lve_reg_entry(1, 0, 1, 0), 0,
+                     lve_reg("RES_DUPLICATE"), "duplicate insert");
+      expect_command(lve_reg("OP_DELETE"), 0, absent, 0, 0, lve_reg("RES_MISSING"), "delete absent");
+      expect_command(lve_reg("OP_MODIFY"), 0, absent, 0, 0, lve_reg("RES_MISSING"), "modify absent");
+      expect_command(lve_reg("OP_READ"), 0, absent, 0, 0, lve_reg("RES_MISSING"), "read absent");
+      expect_command(lve_reg("OP_READ"), 0, port_id, 0, 0, lve_reg("RES_OK"), "read present");
+      expect_command(9, 0, port_id, 0, 0, lve_reg("RES_BAD_ARGUMENT"), "unknown opcode");
+      if (env.ports < MAX_PORTS)
+        expect_command(lve_reg("OP_READ"), env.ports, port_id, 0, 0, lve_reg("RES_BAD_ARGUMENT"),
+                       "port above CONFIG.ports");
+    endtask
+
+    task apb_phase();
+      int value, previous;
+      bit slverr;
+      env.apb.access(1'b0, 12'hFFC, 0, value, slverr);
+      lve_log::check(slverr, "read of an unmapped address", "PSLVERR", "OKAY");
+      env.apb.access(1'b1, reg_addr("ID"), 32'h1234, value, slverr);
+      lve_log::check(slverr, "write to ID", "PSLVERR", "OKAY");
+      env.apb.read(reg_addr("GRACE"), previous);
+      env.apb.access(1'b1, reg_addr("GRACE"), previous + 1, value, slverr, 3'b000, 4'b0011);
+      lve_log::check(slverr, "write with partial PSTRB", "PSLVERR", "OKAY");
+      env.apb.read(reg_addr("GRACE"), value);
+      lve_log::check_value("GRACE after a refused write", previous, value);
+      env.apb.access(1'b1, reg_addr("KEY0"), 32'h5555, value, slverr, 3'b000);
+      lve_log::check(slverr, "KEY0 write without privilege", "PSLVERR", "OKAY");
+      env.apb.access(1'b1, reg_addr("KEY1"), 32'h5555, value, slverr, 3'b011);
+      lve_log::check(slverr, "KEY1 write in non-secure", "PSLVERR", "OKAY");
+      env.apb.read(reg_addr("KEY0"), value);
+      lve_log::check_value("read of write-only KEY0", 0, value);
+      env.apb.read(reg_addr("CMD"), value);
+      lve_log::check_value("read of write-only CMD", 0, value);
+    endtask
+
+    // Zeroize the last port, with a second CMD write while it runs.
+    task zeroize_phase();
+      int port = env.ports - 1;
+      int expected, read_word, status, value, polls;
+      bit slverr, busy_seen;
+      env.wait_faults_done();
+      env.gate[port] = 1'b1;
+      wait_cycles(20);
+      expected = lve_model_command(lve_reg("OP_ZEROIZE"), port, 0, 0, '0, 0, read_word);
+      env.apb.access(1'b1, reg_addr("CMD"), lve_reg_cmd(lve_reg("OP_ZEROIZE"), port), value, slverr);
+      lve_log::check(!slverr, "zeroize CMD write", "OKAY", "PSLVERR");
+      env.apb.access(1'b1, reg_addr("CMD"), lve_reg_cmd(lve_reg("OP_READ"), port), value, slverr);
+      lve_log::check(slverr, "CMD write while busy", "PSLVERR", "OKAY");
+      polls = 0;
+      do begin
+        env.apb.read(reg_addr("STATUS"), status);
+        busy_seen |= lve_reg_status_busy(status);
+        env.apb.read(reg_addr("CMD_STATUS"), value);
+        polls++;
+        if (polls > 1000) $fatal(1, "seed=%0d zeroize never finished", lve_log::seed);
+      end while (lve_reg_cmd_busy(value));
+      lve_log::check(busy_seen, "STATUS.busy during zeroize", "1", "0");
+      lve_log::check_value("zeroize result", expected, lve_reg_cmd_result(value));
+      env.command_done_seen = 1'b1;
+      env.gate[port] = 1'b0;
+    endtask
+
+    task irq_phase();
+      int status;
+      env.apb.read(reg_addr("IRQ_STATUS"), status);
+      env.apb.write(reg_addr("IRQ_ENABLE"), lve_reg("IRQ_MASK"));
+      wait_cycles(2);
+      lve_log::check(env.apb_vif.irq == (status != 0), "irq_o with every source enabled",
+                     $sformatf("%0d", status != 0), $sformatf("%0d", env.apb_vif.irq));
+      env.apb.write(reg_addr("IRQ_STATUS"), lve_reg("IRQ_MASK"));
+      env.apb.read(reg_addr("IRQ_STATUS"), status);
+      lve_log::check_value("IRQ_STATUS after clearing", 0, status);
+      wait_cycles(2);
+      lve_log::check(env.apb_vif.irq == 1'b0, "irq_o after clearing", "0", "1");
+    endtask
+
+    virtual task body();
+      env.frame_cycles = 900;
+      bring_up(8'b0010_0100);
+      set_framers(PACE_FULL, 1, 300, 25, 20);
+      for (int pd = 0; pd < 2 * env.ports; pd++) env.framers[pd].max_window = 1400;
+      set_sinks(SINK_RANDOM, 80);
+
+      // length faults in the first frame, which is unconfirmed, so the fragments are dropped
+      for (int pd = 0; pd < 2 * env.ports; pd++) begin
+        env.framers[pd].probes = 1'b0;
+        env.framers[pd].length_fault_min = 17;
+        env.framers[pd].faults.push_back(FAULT_TLAST_LATE);
+      end
+      env.start_traffic();
+      classifier_phase();
+      apb_phase();
+      wait_all_confirmed();
+      for (int pd = 0; pd < 2 * env.ports; pd++) begin
+        env.framers[pd].probes = 1'b1;
+        env.framers[pd].length_fault_min = 512;
+      end
+      faults_phase();
+      switch_phase();
+      restart_phase();
+      zeroize_phase();
+      wait_cycles(2 * env.frame_cycles);
+      finish();
+      lve_log::check(env.scoreboard.probes_recovered > 0 && env.scoreboard.probes_missed == 0,
+                     "recovery by the next fragment or frame", "every probe clean",
+                     $sformatf("%0d recovered, %0d missed", env.scoreboard.probes_recovered,
+                               env.scoreboard.probes_missed));
+      irq_phase();
+    endtask
+  endclass
+
+  // RESET
+  class lve_test_reset extends lve_test;
+    function new(lve_env env);
+      super.new(env);
+      cycles = 5000;
+    endfunction
+
+    // A US beat in the first cycle is ignored, one in the sixth is dropped under init. The DS
+    // beat waits for TREADY, which stays low until the engine is ready.
+    task early_traffic();
+      lve_desc_t desc = '0;
+      desc.port_id = 16'h0123;
+      desc.length = 14'd8;
+      env.ds_in.tvalid[0] <= 1'b1;
+      env.ds_in.tdata[0]  <= '0;
+      env.ds_in.tkeep[0]  <= 8'hFF;
+      env.ds_in.tlast[0]  <= 1'b1;
+      env.ds_in.tuser[0]  <= desc;
+      for (int step = 0; step < 6; step++) begin
+        env.us_in.tvalid[0] <= step == 0 || step == 5;
+        env.us_in.tdata[0]  <= {$urandom(), $urandom()};
+        env.us_in.tkeep[0]  <= 8'hFF;
+        env.us_in.tlast[0]  <= 1'b1;
+        env.us_in.tuser[0]  <= desc;
+        @(posedge env.ctl.clk);
+        if (step < 3)
+          lve_log::check(!env.ds_in.tready[0], "DS TREADY right after reset", "0", "1");
+      end
+      env.us_in.tvalid[0] <= 1'b0;
+      while (!env.ds_in.tready[0]) @(posedge env.ctl.clk);
+      env.ds_in.tvalid[0] <= 1'b0;
+    endtask
+
+    task first_access();
+      int value;
+      bit slverr;
+      env.apb.access(1'b0, reg_addr("ID"), 0, value, slverr);
+      lve_log::check_value("ID in the first cycle after reset", lve_reg("ID_VALUE"), 32'(value));
+      env.apb.access(1'b1, reg_addr("CMD"), lve_reg_cmd(lve_reg("OP_READ"), 0), value, slverr);
+      lve_log::check(slverr, "CMD write before ready", "PSLVERR", "OKAY");
+    endtask
+
+    virtual task body();
+      int old_pids[$];
+      shadow_entry_t old_shadow[int];
+      longint unsigned init_frags, init_bytes;
+
+      bring_up(0);
+      set_framers(PACE_FULL, 1, 300, 5, 30);
+      set_sinks(SINK_RANDOM, 80);
+      env.start_traffic();
+      wait_cycles(cycles / 2 + $urandom_range(500));
+      old_pids = env.pid_list[0];
+      old_shadow = env.shadow[0];
+
+      // reset in mid-traffic, then traffic and an access in the first cycle
+      env.reset($urandom_range(12, 2));
+      fork
+        first_access();
+        early_traffic();
+      join
+      env.wait_ready();
+      lve_model_counter(0, 1, lve_reg("CLASS_INIT"), init_frags, init_bytes);
+      lve_log::check_value("US fragments counted under init", 1, init_frags);
+
+      // stale entries must not survive: the same port IDs come back inverted
+      env.configure(0);
+      foreach (old_pids[index]) begin
+        shadow_entry_t entry = old_shadow[old_pids[index]];
+        env.insert(0, old_pids[index], entry.onu, entry.bcast, entry.bcast || !entry.encrypt);
+      end
+      for (int onu = 0; onu < env.onus_used; onu++) begin
+        int result;
+        env.key_load(0, onu, 0, random_key(), result);
+      end
+      begin
+        int result;
+        env.key_load(0, BCAST_CONTEXT, 0, random_key(), result);
+      end
+      for (int port = 1; port < env.ports; port++) env.provision(port);
+      env.start_traffic();
+      wait_cycles(cycles / 2);
+      finish();
+    endtask
+  endclass
+
+  // LOAD
+  class lve_test_load extends lve_test;
+    function new(lve_env env);
+      super.new(env);
+      cycles = 20000;
+      cycle_limit = 64'd4_000_000;
+    endfunction
+
+    virtual task body();
+      longint unsigned snap_cycles, blocks, total_blocks, deadline;
+      env.frame_cycles = 2000;
+      env.frame_length = '{8192, 8192};
+      bring_up(0);
+      set_framers(PACE_LINE, 16, 16, 0, 0);
+      set_sinks(SINK_READY, 100);
+      env.start_traffic();
+      wait_cycles(cycles);
+      finish();
+
+      env.apb.write(reg_addr("SNAP"), 1);
+      env.apb.read_wide(reg_addr("SNAP_CYCLES_LO"), reg_addr("SNAP_CYCLES_HI"), snap_cycles);
+      total_blocks = 0;
+      for (int pipeline = 0; pipeline < MAX_PIPELINES; pipeline++) begin
+        env.apb.read_wide(lve_reg_pipe_lo(pipeline), lve_reg_pipe_hi(pipeline), blocks);
+        if (pipeline >= env.pipelines) begin
+          lve_log::check_value($sformatf("PIPE %0d of an absent pipeline", pipeline), 0, blocks);
+        end else begin
+          lve_log::note($sformatf("pipeline %0d: %0d blocks in %0d cycles, occupancy %0d%%",
+                                  pipeline, blocks, snap_cycles, 100 * blocks / snap_cycles));
+        end
+        total_blocks += blocks;
+      end
+      lve_log::check(total_blocks >= longint'(lve_model_blocks()), "blocks issued",
+                     $sformatf("at least %0d", lve_model_blocks()), $sformatf("%0d", total_blocks));
+      lve_log::note($sformatf("%0d blocks issued, %0d needed by the traffic", total_blocks,
+                              lve_model_blocks()));
+
+      class_total(lve_reg("CLASS_DEADLINE"), deadline);
+      lve_log::check_value("deadline misses", 0, deadline);
+      for (int port = 0; port < env.ports; port++) begin
+        int pd = 2 * port + 1;
+        lve_log::check_value($sformatf("port %0d US beats out and dropped", port),
+                             env.scoreboard.input_beats[pd],
+                             env.scoreboard.output_beats[pd] + env.scoreboard.dropped_beats[pd]);
+      end
+    endtask
+  endclass
+
+  // RECOVERY CAMPAIGN
+  class lve_test_recovery extends lve_test;
+    int faults = 200;
+
+    localparam fault_e KINDS[11] = '{
+      FAULT_HEADER, FAULT_DESC_OFFSET, FAULT_DESC_LENGTH, FAULT_DESC_FRAME, FAULT_UNKNOWN_PID,
+      FAULT_TLAST_EARLY, FAULT_TLAST_LATE, FAULT_KEEP, FAULT_MARK_CORRUPT, FAULT_MARK_LOST,
+      FAULT_KEY_INDEX_3
+    };
+
+    function new(lve_env env);
+      super.new(env);
+      cycle_limit = 64'd20_000_000;
+      lve_log::max_errors = 1000000;
+      void'($value$plusargs("FAULTS=%d", faults));
+    endfunction
+
+    virtual task body();
+      int injected = 0;
+      int recovered, missed;
+      env.frame_cycles = 600;
+      env.scoreboard.campaign = 1'b1;
+      bring_up(0);
+      set_framers(PACE_FULL, 1, 200, 10, 20);
+      set_sinks(SINK_RANDOM, 85);
+      env.start_traffic();
+      wait_all_confirmed();
+      while (injected < faults) begin
+        int pd = $urandom_range(2 * env.ports - 1);
+        lve_framer framer = env.framers[pd];
+        fault_e kind = KINDS[$urandom_range($size(KINDS) - 1)];
+        if (pd % 2 == 0 && kind == FAULT_KEY_INDEX_3) kind = FAULT_HEADER;
+        if (framer.faults.size() == 0 && !framer.probe_next_fragment && !framer.fault_in_frame) begin
+          framer.faults.push_back(kind);
+          injected++;
+        end
+        wait_cycles($urandom_range(40, 5));
+      end
+      wait_cycles(3 * env.frame_cycles);
+      finish();
+      recovered = env.scoreboard.probes_recovered;
+      missed = env.scoreboard.probes_missed;
+      lve_log::note($sformatf("recovery: %0d faults, %0d injected by the framers, %0d probes recovered, %0d missed",
+                              injected, env.faults_injected, recovered, missed));
+      lve_log::check(recovered + missed > 0 && 100 * recovered >= 99 * (recovered + missed),
+                     "recovery rate", "at least 99 percent",
+                     $sformatf("%0d of %0d", recovered, recovered + missed));
+    endtask
+  endclass
+
+  function automatic lve_test lve_test_factory(string name, lve_env env);
+    lve_test_smoke        smoke;
+    lve_test_random       random;
+    lve_test_latency      latency;
+    lve_test_backpressure backpressure;
+    lve_test_errors       errors;
+    lve_test_reset        reset;
+    lve_test_load         load;
+    lve_test_recovery     recovery;
+    case (name)
+      "smoke": begin
+        smoke = new(env);
+        return smoke;
+      end
+      "random": begin
+        random = new(env);
+        return random;
+      end
+      "latency": begin
+        latency = new(env);
+        return latency;
+      end
+      "backpressure": begin
+        backpressure = new(env);
+        return backpressure;
+      end
+      "errors": begin
+        errors = new(env);
+        return errors;
+      end
+      "reset": begin
+        reset = new(env);
+        return reset;
+      end
+      "load": begin
+        load = new(env);
+        return load;
+      end
+      "recovery": begin
+        recovery = new(env);
+        return recovery;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage

@@ -1,0 +1,149 @@
+module lve_tb_top;
+
+  import lve_pkg::*;
+  import lve_tb_pkg::*;
+  import lve_tb_tests_pkg::*;
+
+`ifdef LVE_CFG_SMOKE
+  localparam lve_cfg_t CFG = LVE_CFG_SMOKE;
+`elsif LVE_CFG_LAYOUT
+  localparam lve_cfg_t CFG = LVE_CFG_LAYOUT;
+`else
+  localparam lve_cfg_t CFG = LVE_CFG_DEFAULT;
+`endif
+  localparam int unsigned P = CFG.ports;
+  localparam int unsigned HALF_PERIOD = 938;  // 533 MHz
+
+  logic clk;
+
+  lve_tb_ctl_if ctl (.clk(clk));
+  lve_apb_if apb (.clk(clk));
+  lve_stream_if ds_in (.clk(clk));
+  lve_stream_if ds_out (.clk(clk));
+  lve_stream_if us_in (.clk(clk));
+  lve_stream_if us_out (.clk(clk));
+
+  // CLOCK AND CYCLE COUNT
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD) clk = ~clk;
+  end
+
+  initial ctl.cycle = 0;
+  always @(posedge clk) ctl.cycle <= ctl.cycle + 1;
+
+  // DEVICE UNDER TEST
+  lve_top #(
+    .CFG(CFG)
+  ) dut (
+    .clk_i        (clk),
+    .rst_ni       (ctl.rst_n),
+    .s_ds_tvalid_i(ds_in.tvalid[P-1:0]),
+    .s_ds_tready_o(ds_in.tready[P-1:0]),
+    .s_ds_tdata_i (ds_in.tdata[P-1:0]),
+    .s_ds_tkeep_i (ds_in.tkeep[P-1:0]),
+    .s_ds_tlast_i (ds_in.tlast[P-1:0]),
+    .s_ds_tuser_i (ds_in.tuser[P-1:0]),
+    .m_ds_tvalid_o(ds_out.tvalid[P-1:0]),
+    .m_ds_tready_i(ds_out.tready[P-1:0]),
+    .m_ds_tdata_o (ds_out.tdata[P-1:0]),
+    .m_ds_tkeep_o (ds_out.tkeep[P-1:0]),
+    .m_ds_tlast_o (ds_out.tlast[P-1:0]),
+    .m_ds_tuser_o (ds_out.tuser[P-1:0]),
+    .s_us_tvalid_i(us_in.tvalid[P-1:0]),
+    .s_us_tdata_i (us_in.tdata[P-1:0]),
+    .s_us_tkeep_i (us_in.tkeep[P-1:0]),
+    .s_us_tlast_i (us_in.tlast[P-1:0]),
+    .s_us_tuser_i (us_in.tuser[P-1:0]),
+    .m_us_tvalid_o(us_out.tvalid[P-1:0]),
+    .m_us_tdata_o (us_out.tdata[P-1:0]),
+    .m_us_tkeep_o (us_out.tkeep[P-1:0]),
+    .m_us_tlast_o (us_out.tlast[P-1:0]),
+    .m_us_tuser_o (us_out.tuser[P-1:0]),
+    .psel_i       (apb.psel),
+    .penable_i    (apb.penable),
+    .pwrite_i     (apb.pwrite),
+    .paddr_i      (apb.paddr),
+    .pwdata_i     (apb.pwdata),
+    .pstrb_i      (apb.pstrb),
+    .pprot_i      (apb.pprot),
+    .prdata_o     (apb.prdata),
+    .pready_o     (apb.pready),
+    .pslverr_o    (apb.pslverr),
+    .irq_o        (apb.irq)
+  );
+
+  // Absent ports stay quiet.
+  if (P < MAX_PORTS) begin : g_unused
+    assign ds_in.tready[MAX_PORTS-1:P]   = '0;
+    assign ds_out.tvalid[MAX_PORTS-1:P]  = '0;
+    assign ds_out.tdata[MAX_PORTS-1:P]   = '0;
+    assign ds_out.tkeep[MAX_PORTS-1:P]   = '0;
+    assign ds_out.tlast[MAX_PORTS-1:P]   = '0;
+    assign ds_out.tuser[MAX_PORTS-1:P]   = '0;
+    assign us_out.tvalid[MAX_PORTS-1:P]  = '0;
+    assign us_out.tdata[MAX_PORTS-1:P]   = '0;
+    assign us_out.tkeep[MAX_PORTS-1:P]   = '0;
+    assign us_out.tlast[MAX_PORTS-1:P]   = '0;
+    assign us_out.tuser[MAX_PORTS-1:P]   = '0;
+  end
+
+  // TEST
+  initial begin
+    string           name;
+    int unsigned     seed;
+    longint unsigned cycles;
+    lve_env          env;
+    lve_test         test;
+
+    if (!$value$plusargs("LVE_TEST=%s", name)) name = "smoke";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    lve_log::seed = seed;
+    lve_log::ctl = ctl;
+
+    // A falling edge, so that asynchronous resets act before the first clock edge.
+    ctl.rst_n = 1'b1;
+    #1 ctl.rst_n = 1'b0;
+    apb.psel = 1'b0;
+    apb.penable = 1'b0;
+    for (int port = 0; port < MAX_PORTS; port++) begin
+      ds_in.tvalid[port] = 1'b0;
+      us_in.tvalid[port] = 1'b0;
+      ds_out.tready[port] = 1'b1;
+    end
+
+    env = new(ctl, apb, ds_in, ds_out, us_in, us_out, P, CFG.pipelines, CFG.latency);
+    test = lve_test_factory(name, env);
+    if (test == null) $fatal(1, "unknown test %s", name);
+    if ($value$plusargs("CYCLES=%d", cycles)) test.cycles = cycles;
+    void'($value$plusargs("TRACE=%d", env.scoreboard.trace_pd));
+    void'($value$plusargs("MAX_ERRORS=%d", lve_log::max_errors));
+
+    fork
+      env.scoreboard.run();
+      watchdog(env, test);
+    join_none
+
+    $display("seed=%0d test %s on %0d ports, %0d pipelines", seed, name, P, CFG.pipelines);
+    test.body();
+
+    $display("%0d passed, %0d failed", lve_log::checks - lve_log::errors, lve_log::errors);
+    if (lve_log::errors != 0) $fatal(1, "seed=%0d test %s failed", seed, name);
+    $finish;
+  end
+
+  // WATCHDOG
+  task automatic watchdog(lve_env env, lve_test test);
+    forever begin
+      @(posedge clk);
+      if (ctl.cycle > env.progress + test.stall_limit)
+        $fatal(1, "seed=%0d cycle=%0d no progress since cycle %0d", lve_log::seed, ctl.cycle,
+               env.progress);
+      if (ctl.cycle > test.cycle_limit)
+        $fatal(1, "seed=%0d cycle=%0d test overran its limit of %0d cycles", lve_log::seed,
+               ctl.cycle, test.cycle_limit);
+    end
+  endtask
+
+endmodule

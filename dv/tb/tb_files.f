@@ -1,0 +1,4 @@
+lve_tb_if.sv
+lve_tb_pkg.sv
+lve_tb_tests_pkg.sv
+lve_tb_top.sv

@@ -1,0 +1,117 @@
+# TOP-LEVEL TESTS
+# Each target runs one test of dv/tb on one build at its seeds. The simulator
+# runs by default; TB_TOOL=verilator runs the same testbench in Verilator.
+BUILD ?= build
+VERILATOR ?= verilator
+VERILATOR_RUN_FLAGS ?= +verilator+rand+reset+2
+PASS_LINE ?= ^[0-9]+ passed, 0 failed$$
+
+TB_BUILD := $(BUILD)/tb
+TB_TOP := lve_tb_top
+TB_TOOL ?= sim
+TB_MODEL_SRCS := dv/model/lve_model.c dv/model/lve_regs_dpi.c
+TB_MODEL_HEADERS := dv/model/lve_model.h include/lve_regs.h
+TB_MODEL_CFLAGS := -O2 -Wall -Iinclude -Idv/model
+TB_MODEL := $(TB_BUILD)/lve_model.so
+TB_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.f rtl/*.sv rtl/*.f rtl/macros/*.sv)
+
+TB_SEEDS_smoke := 1 2
+TB_SEEDS_random := 1 2
+TB_SEEDS_layout := 3
+TB_SEEDS_latency := 1
+TB_SEEDS_backpressure := 1
+TB_SEEDS_errors := 1 2
+TB_SEEDS_reset := 1
+TB_SEEDS_load := 1
+TB_SEEDS_load_long := 1
+TB_SEEDS_recovery := 7
+
+.PHONY: test-model test-top test-top-smoke test-top-random test-top-layout test-top-latency \
+	test-top-backpressure test-top-errors test-top-reset test-top-load load recovery
+
+# MODEL
+$(TB_MODEL): $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
+	@mkdir -p $(@D)
+	$(CC) $(TB_MODEL_CFLAGS) -shared -fPIC -o $@ $(TB_MODEL_SRCS) -lcrypto
+
+$(TB_BUILD)/lve_model_check: $(TB_MODEL_SRCS) dv/model/lve_model_check.c $(TB_MODEL_HEADERS)
+	@mkdir -p $(@D)
+	$(CC) $(TB_MODEL_CFLAGS) -o $@ $(TB_MODEL_SRCS) dv/model/lve_model_check.c -lcrypto
+
+test-model: $(TB_BUILD)/lve_model_check
+	@mkdir -p $(TB_BUILD)/results
+	@if $< > $(TB_BUILD)/model-check.log 2>&1 && grep -Eq '$(PASS_LINE)' $(TB_BUILD)/model-check.log; \
+	  then echo pass > $(TB_BUILD)/results/model-check.result; \
+	  else echo fail > $(TB_BUILD)/results/model-check.result; fi
+	@echo "model check: $$(cat $(TB_BUILD)/results/model-check.result) ($(TB_BUILD)/model-check.log)"
+	@grep -qx pass $(TB_BUILD)/results/model-check.result
+
+# VERILATOR BUILDS
+$(TB_BUILD)/verilator-%/Vtb: $(TB_SOURCES) $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j $(or $(NPROC),2) \
+	  -Wno-fatal -Wno-lint -Wno-style \
+	  -F dv/tb/tb_$*.f --top-module $(TB_TOP) -Mdir $(@D) -o Vtb $(abspath $(TB_MODEL_SRCS)) \
+	  -CFLAGS "-O2 -I$(abspath include) -I$(abspath dv/model)" -LDFLAGS "-lcrypto" \
+	  > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
+
+# RUNS
+# $(call TB_RUN,build,test,seeds,plusargs). A run passes only if it exits 0
+# and ends with a line of passes and no failure.
+define TB_RUN
+@mkdir -p $(TB_BUILD)
+@status=0; for seed in $(3); do \
+  log=$(TB_BUILD)/$(1)-$(2)-$(TB_TOOL)-$$seed.log; \
+  if [ "$(TB_TOOL)" = verilator ]; then \
+    $(TB_BUILD)/verilator-$(1)/Vtb +verilator+seed+$$seed $(VERILATOR_RUN_FLAGS) \
+      +LVE_TEST=$(2) +SEED=$$seed $(4) > $$log 2>&1; \
+  else \
+    $(call SIM,dv/tb/tb_$(1).f,$(TB_TOP),$$seed,$(TB_MODEL),+LVE_TEST=$(2) +SEED=$$seed $(4)) \
+      > $$log 2>&1; \
+  fi; \
+  code=$$?; \
+  if [ $$code -eq 0 ] && grep -Eq '$(PASS_LINE)' $$log; then result=pass; else result=fail; status=1; fi; \
+  mkdir -p $(TB_BUILD)/results; echo $$result > $(TB_BUILD)/results/$(1)-$(2)-$(TB_TOOL)-$$seed.result; \
+  echo "$(2) on $(1), seed $$seed: $$result ($$log)"; \
+  [ $$result = pass ] || grep -E '^(ERROR|FATAL|%Error|%Fatal)' $$log | head -10; \
+done; exit $$status
+endef
+
+TB_DEPS = $(TB_MODEL) $(if $(filter verilator,$(TB_TOOL)),$(TB_BUILD)/verilator-$(1)/Vtb)
+
+test-top-smoke: $(call TB_DEPS,smoke)
+	$(call TB_RUN,smoke,smoke,$(TB_SEEDS_smoke))
+
+test-top-random: $(call TB_DEPS,default)
+	$(call TB_RUN,default,random,$(TB_SEEDS_random))
+
+test-top-layout: $(call TB_DEPS,layout)
+	$(call TB_RUN,layout,random,$(TB_SEEDS_layout))
+
+test-top-latency: $(call TB_DEPS,default)
+	$(call TB_RUN,default,latency,$(TB_SEEDS_latency))
+
+test-top-backpressure: $(call TB_DEPS,default)
+	$(call TB_RUN,default,backpressure,$(TB_SEEDS_backpressure))
+
+test-top-errors: $(call TB_DEPS,default)
+	$(call TB_RUN,default,errors,$(TB_SEEDS_errors))
+
+# The random start state needs the simulator's own option, from tools.mk.
+test-top-reset: $(call TB_DEPS,default)
+	@if [ "$(TB_TOOL)" != verilator ] && [ -z "$(SIM_RANDOM_INIT)" ]; then \
+	  echo "test-top-reset: SIM_RANDOM_INIT is not set, no random start state"; exit 1; fi
+	$(call TB_RUN,default,reset,$(TB_SEEDS_reset),$(if $(filter verilator,$(TB_TOOL)),,$(SIM_RANDOM_INIT)))
+
+test-top-load: $(call TB_DEPS,default)
+	$(call TB_RUN,default,load,$(TB_SEEDS_load),+CYCLES=20000)
+
+test-top: test-model test-top-smoke test-top-random test-top-layout test-top-latency \
+	test-top-backpressure test-top-errors test-top-reset test-top-load
+
+# LONG RUNS, OUTSIDE CI
+load: $(call TB_DEPS,default)
+	$(call TB_RUN,default,load,$(TB_SEEDS_load_long),+CYCLES=1000000)
+
+recovery: $(call TB_DEPS,default)
+	$(call TB_RUN,default,recovery,$(TB_SEEDS_recovery),+FAULTS=10000)

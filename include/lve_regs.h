@@ -1,0 +1,157 @@
+#ifndef LVE_REGS_H
+#define LVE_REGS_H
+
+/* IDENTITY */
+#define LVE_ID                        0x000u
+#define LVE_ID_VALUE                  0x4C564530u
+#define LVE_VERSION                   0x004u
+#define LVE_VERSION_VALUE             0x00010000u
+
+#define LVE_CONFIG                    0x008u
+#define LVE_CONFIG_PORTS_SHIFT        0u
+#define LVE_CONFIG_PORTS_MASK         0x0000000Fu
+#define LVE_CONFIG_PIPELINES_SHIFT    4u
+#define LVE_CONFIG_PIPELINES_MASK     0x000000F0u
+
+/* STATUS */
+#define LVE_STATUS                    0x00Cu
+#define LVE_STATUS_READY              (1u << 0)
+#define LVE_STATUS_SELFTEST_DONE      (1u << 1)
+#define LVE_STATUS_SELFTEST_FAILED    (1u << 2)
+#define LVE_STATUS_CMD_BUSY           (1u << 3)
+#define LVE_STATUS_ZEROIZING          (1u << 4)
+
+/* FRAMING AND POLICY */
+#define LVE_FRAME_LEN_DS              0x010u
+#define LVE_FRAME_LEN_US              0x014u
+#define LVE_FRAME_LEN_MASK            0x0007FFFFu
+#define LVE_FRAME_LEN_RESET           262144u
+
+#define LVE_GRACE                     0x018u
+#define LVE_GRACE_MASK                0x000000FFu
+#define LVE_GRACE_RESET               1u
+
+#define LVE_US_POLICY                 0x01Cu
+#define LVE_US_POLICY_MASK            0x000000FEu
+#define LVE_US_POLICY_DROP(cls)       (1u << (cls))
+
+/* INTERRUPTS */
+#define LVE_IRQ_STATUS                0x020u
+#define LVE_IRQ_ENABLE                0x024u
+#define LVE_IRQ_CLASS(cls)            (1u << (cls))
+#define LVE_IRQ_CLASS_MASK            0x00000FFEu
+#define LVE_IRQ_SELFTEST_FAILED       (1u << 12)
+#define LVE_IRQ_CMD_DONE              (1u << 13)
+#define LVE_IRQ_MASK                  0x00003FFEu
+
+/* COMMANDS */
+#define LVE_CMD                       0x030u
+#define LVE_CMD_OPCODE_SHIFT          0u
+#define LVE_CMD_OPCODE_MASK           0x0000000Fu
+#define LVE_CMD_PORT_SHIFT            8u
+#define LVE_CMD_PORT_MASK             0x00000700u
+
+#define LVE_CMD_STATUS                0x034u
+#define LVE_CMD_STATUS_BUSY           (1u << 0)
+#define LVE_CMD_STATUS_DONE           (1u << 1)
+#define LVE_CMD_STATUS_RESULT_SHIFT   8u
+#define LVE_CMD_STATUS_RESULT_MASK    0x00000F00u
+
+#define LVE_CMD_PORT_ID               0x038u
+#define LVE_CMD_PORT_ID_MASK          0x0000FFFFu
+
+#define LVE_CMD_ENTRY                 0x03Cu
+#define LVE_CMD_ENTRY_ONU_SHIFT       0u
+#define LVE_CMD_ENTRY_ONU_MASK        0x0000007Fu
+#define LVE_CMD_ENTRY_BCAST           (1u << 8)
+#define LVE_CMD_ENTRY_ENCRYPT         (1u << 9)
+#define LVE_CMD_ENTRY_SLOT_SHIFT      12u
+#define LVE_CMD_ENTRY_SLOT_MASK       0x00001000u
+
+#define LVE_CMD_FRAME_LO              0x040u
+#define LVE_CMD_FRAME_HI              0x044u
+#define LVE_CMD_FRAME_HI_MASK         0x0000FFFFu
+
+#define LVE_CMD_READ                  0x048u
+#define LVE_CMD_READ_ONU_SHIFT        0u
+#define LVE_CMD_READ_ONU_MASK         0x0000007Fu
+#define LVE_CMD_READ_BCAST            (1u << 8)
+#define LVE_CMD_READ_ENCRYPT          (1u << 9)
+#define LVE_CMD_READ_VALID            (1u << 10)
+#define LVE_CMD_READ_WAY_SHIFT        16u
+#define LVE_CMD_READ_WAY_MASK         0x00030000u
+#define LVE_CMD_READ_STASH            (1u << 18)
+#define LVE_CMD_READ_ROW_SHIFT        24u
+#define LVE_CMD_READ_ROW_MASK         0xFF000000u
+
+/* KEYS */
+#define LVE_KEY(n)                    (0x050u + 4u * (n))
+#define LVE_KEY_WORDS                 4u
+#define LVE_KEY_PPROT_PRIVILEGED      0x1u
+#define LVE_KEY_PPROT_NONSECURE       0x2u
+
+/* SNAPSHOT */
+#define LVE_SNAP                      0x060u
+#define LVE_SNAP_CYCLES_LO            0x064u
+#define LVE_SNAP_CYCLES_HI            0x068u
+#define LVE_PIPE_LO(i)                (0x070u + 8u * (i))
+#define LVE_PIPE_HI(i)                (0x074u + 8u * (i))
+#define LVE_HI16_MASK                 0x0000FFFFu
+
+/* STATISTICS */
+#define LVE_CNT_SEL                   0x0A0u
+#define LVE_CNT_SEL_CLASS_SHIFT       0u
+#define LVE_CNT_SEL_CLASS_MASK        0x0000000Fu
+#define LVE_CNT_SEL_PD_SHIFT          4u
+#define LVE_CNT_SEL_PD_MASK           0x000000F0u
+#define LVE_CNT_FRAGS_LO              0x0A4u
+#define LVE_CNT_FRAGS_HI              0x0A8u
+#define LVE_CNT_BYTES_LO              0x0ACu
+#define LVE_CNT_BYTES_HI              0x0B0u
+
+#define LVE_PD(port, dir)             (2u * (port) + (dir))
+#define LVE_DIR_DS                    0u
+#define LVE_DIR_US                    1u
+
+/* OPCODES */
+#define LVE_OP_INSERT                 1u
+#define LVE_OP_DELETE                 2u
+#define LVE_OP_MODIFY                 3u
+#define LVE_OP_READ                   4u
+#define LVE_OP_KEY_LOAD               5u
+#define LVE_OP_ANNOUNCE               6u
+#define LVE_OP_ZEROIZE                7u
+
+/* RESULTS */
+#define LVE_RES_OK                    0u
+#define LVE_RES_FULL                  1u
+#define LVE_RES_DUPLICATE             2u
+#define LVE_RES_MISSING               3u
+#define LVE_RES_IN_USE                4u
+#define LVE_RES_PENDING               5u
+#define LVE_RES_KEY_GRACE             6u
+#define LVE_RES_ZEROIZING             7u
+#define LVE_RES_PAST                  8u
+#define LVE_RES_ACTIVE                9u
+#define LVE_RES_EMPTY                 10u
+#define LVE_RES_STALE                 11u
+#define LVE_RES_HALF                  12u
+#define LVE_RES_SWITCH_GRACE          13u
+#define LVE_RES_BAD_ARGUMENT          14u
+
+/* ERROR CLASSES */
+#define LVE_CLASS_NONE                0u
+#define LVE_CLASS_HEADER              1u
+#define LVE_CLASS_DESCRIPTOR          2u
+#define LVE_CLASS_FRAME               3u
+#define LVE_CLASS_BURST               4u
+#define LVE_CLASS_PORT_ID             5u
+#define LVE_CLASS_KEY                 6u
+#define LVE_CLASS_REUSE               7u
+#define LVE_CLASS_LENGTH              8u
+#define LVE_CLASS_CONTRACT            9u
+#define LVE_CLASS_DEADLINE            10u
+#define LVE_CLASS_INIT                11u
+#define LVE_CLASSES                   12u
+
+#endif
