@@ -1,0 +1,552 @@
+Louver-ENC interface specification
+==================================
+
+Louver-ENC applies AES-128 in counter mode to the payload of every fragment
+that crosses an OLT line card, in both directions of up to eight PON ports.
+It sits between the fragment builder and the header encoder downstream (DS),
+and between header delineation and reassembly upstream (US). The framer units
+on either side own the header check code, the frame timing and the burst map.
+They hand the engine each fragment with its descriptor, and frame and burst
+marks with the frame count and byte offsets.
+
+Every beat leaves exactly 48 cycles after it entered, unless the DS sink holds
+it. The engine classifies each fragment by port ID, selects its key slot,
+builds every counter block itself, computes the keystream on shared AES
+pipelines and XORs it onto the payload. This document states what is seen at
+the ports and registers. It is the reference for the testbench and its model.
+The frame layout, descriptor fields and counter-block map are our own and
+claim no conformance to an ITU-T Recommendation.
+
+Configuration and builds
+------------------------
+
+The top level ``lve_top`` takes one parameter ``CFG`` of type
+``lve_pkg::lve_cfg_t``. Three builds are shipped.
+
+=============  =====  =========  =====================================
+build          ports  pipelines  use
+=============  =====  =========  =====================================
+default        8      4          the product
+layout         2      2          place and route
+smoke          1      1          elaboration and a smoke test
+=============  =====  =========  =====================================
+
+Every other field keeps its default in all builds: 128 ONUs per port, 256
+classifier rows per way, 8 stash entries, a latency of 48 cycles, DS and US
+delay FIFOs of 64 and 24 beats, keystream rings of 32 and 16 blocks, 64 and 16
+fragment records, 16 decisions per CB generator, 4-entry op queues and a DS
+backlog of 48 blocks.
+
+Ports
+-----
+
+One clock and one active-low asynchronous reset. ``P`` is ``CFG.ports`` and
+every stream signal is an array over ports.
+
+==================  ====  ===========  =========================================
+signal              dir   width        meaning
+==================  ====  ===========  =========================================
+clk_i               in    1            engine clock, 533 MHz
+rst_ni              in    1            asynchronous reset, active low
+s_ds_tvalid_i       in    P            DS input, from the fragment builder
+s_ds_tready_o       out   P
+s_ds_tdata_i        in    P x 64
+s_ds_tkeep_i        in    P x 8
+s_ds_tlast_i        in    P
+s_ds_tuser_i        in    P x 64
+m_ds_tvalid_o       out   P            DS output, to the header encoder
+m_ds_tready_i       in    P
+m_ds_tdata_o        out   P x 64
+m_ds_tkeep_o        out   P x 8
+m_ds_tlast_o        out   P
+m_ds_tuser_o        out   P x 64
+s_us_tvalid_i       in    P            US input, from header delineation
+s_us_tdata_i        in    P x 64       (no TREADY)
+s_us_tkeep_i        in    P x 8
+s_us_tlast_i        in    P
+s_us_tuser_i        in    P x 64
+m_us_tvalid_o       out   P            US output, to reassembly
+m_us_tdata_o        out   P x 64       (no TREADY)
+m_us_tkeep_o        out   P x 8
+m_us_tlast_o        out   P
+m_us_tuser_o        out   P x 64
+psel_i              in    1            APB4
+penable_i           in    1
+pwrite_i            in    1
+paddr_i             in    12
+pwdata_i            in    32
+pstrb_i             in    4
+pprot_i             in    3
+prdata_o            out   32
+pready_o            out   1
+pslverr_o           out   1
+irq_o               out   1            level interrupt, active high
+==================  ====  ===========  =========================================
+
+Streams
+-------
+
+Every stream is 64-bit AXI4-Stream. Byte lane 0 (TDATA[7:0]) carries the first
+byte. A packet is either a fragment or a mark.
+
+* A fragment is one or more beats. Its first beat's TUSER holds the
+  descriptor. Every beat but the last has TKEEP all ones, and the last has a
+  contiguous low-lane mask with at least one lane set.
+* A mark is a single null beat at a packet start: TKEEP zero and TLAST high.
+  Its TUSER holds a frame mark or a burst mark.
+
+TUSER of an input beat is read on the first beat of a packet only.
+
+Descriptor
+~~~~~~~~~~
+
+========  =========  ==============================================================
+bits      field      meaning
+========  =========  ==============================================================
+15:0      port_id    port ID
+29:16     length     payload bytes, 1 to 16,383
+47:30     offset     byte offset of the first payload byte in the frame, a multiple of 8
+48        last_frag  last fragment of its frame-level packet, passed through
+50:49     key_index  US in: the header's key index. Out: the index used (0 clear, 1 slot A, 2 slot B, 3 reserved)
+51        hdr_err    the framer found a header error
+55:52     fcnt_low   low four bits of the frame count the framer placed the fragment in
+59:56     err_class  output only, last beat: error class
+60        err        output only, last beat: the fragment has an error class
+63:61     reserved   zero
+========  =========  ==============================================================
+
+DS input ignores key_index. err, err_class and the reserved bits must be zero
+on input and are ignored.
+
+Marks
+~~~~~
+
+A frame mark starts a frame and a burst mark (US only) opens a burst within
+the current frame.
+
+=====  ==========  ==========================================
+bits   frame mark  burst mark
+=====  ==========  ==========================================
+63     0           1
+47:0   frame count
+17:0               burst offset, bytes
+35:18              burst length, bytes
+42:36              ONU that owns the burst
+=====  ==========  ==========================================
+
+Other bits are zero. A burst mark on a DS input is a descriptor fault of the
+mark and is passed on unchanged with no other effect.
+
+Output packets
+~~~~~~~~~~~~~~
+
+The output carries the same packets, in order, at the same latency, except
+that dropped fragments never appear.
+
+* Every beat of an output fragment carries the descriptor in TUSER[55:0], with
+  key_index replaced by the index used. TUSER[60:56] is zero except on the last
+  beat, where err and err_class report the fragment's class.
+* TKEEP is the input TKEEP of the beat. Output TDATA bytes outside TKEEP are zero.
+* A mark leaves with TUSER as received (reserved bits zero), TDATA zero.
+* A null beat that is not at a packet start ends a fragment that was cut (see
+  errors). It has TKEEP zero, TLAST high, and TUSER as the last beat of its
+  fragment.
+
+Rate contract and backpressure
+------------------------------
+
+* Each input starts at most one packet every two cycles (the header word that
+  precedes every fragment on the line).
+* US is paced by the line: at most one beat per 8-byte line word (3.41 cycles
+  at 10 Gb/s), and a fragment header takes one word slot with no beat. US
+  inputs and outputs have no TREADY and are never stalled.
+* DS inputs take up to one beat per cycle. s_ds_tready_o is high only while
+  the port's delay FIFO, fragment records, op queue, decision queue,
+  keystream ring and the engine's DS backlog all have room. Because DS credits
+  are taken when a beat is accepted, every admitted DS block meets its
+  deadline.
+* A DS output beat waits past its release cycle only while m_ds_tready_i is low.
+* A US beat that finds no room in its port's delay FIFO, record pool or ring
+  breaks the contract. If it is the first beat of a fragment, the fragment is
+  dropped (class contract). Otherwise the fragment is cut there with a null
+  terminator (class contract) and its remaining beats are dropped.
+
+Frames and bursts
+-----------------
+
+Each port-direction tracks its frames from its own marks. The frame length in
+bytes is a register per direction, sampled at each frame mark, from 8 to
+262,144 and a multiple of 8.
+
+Frame counts are trusted only when they follow. The tracker keeps the current
+count ``cur``, whether the current frame is confirmed, and ``seq``, the count
+that the previous confirmed sequence expects next. For a frame mark with count
+``c``:
+
+* The first mark after reset opens an unconfirmed frame, and sets
+  ``cur = c`` and ``seq = c + 1``.
+* Otherwise the frame is confirmed when ``c == cur + 1`` (a restart seen
+  twice) or ``c == seq`` (the old sequence, after a single corrupted mark).
+  Then ``cur = c``, and ``seq = c + 1`` if confirmed, else ``seq + 1``.
+* An unconfirmed frame with ``c == seq + 1`` (seq before the update) is a
+  skip candidate, the case of one lost mark. The first fragment of that frame
+  that passes the header and descriptor checks and whose fcnt_low equals the
+  low four bits of ``c`` confirms it, and sets ``seq = c + 1``. That fragment
+  and later ones are treated as confirmed.
+
+A fragment is a frame error when no frame mark has been seen since reset, when
+its frame is unconfirmed, or when its fcnt_low differs from the low four bits
+of ``cur``. Frame-error fragments touch neither switch state nor high-water
+marks. Each direction's confirmed count can go down after a restart. Frame counts
+must not reach 2^48 - 1, where the reuse guard's carry would wrap.
+
+On US, a burst mark opens a burst window ``[offset, offset + length)``. The
+burst is bad when no frame is open, when it starts before the end of the
+previous burst window of the same frame, or when it ends past the frame
+length. A frame mark closes the open burst. A US fragment is a burst error
+when no good burst is open, when it does not lie inside the burst window (a
+truncated burst), or, after classification, when its port ID belongs to
+another ONU than the burst's owner or to the broadcast context. A burst that
+ends early with no fault, followed by another ONU's burst, is normal.
+
+Fragment checks
+---------------
+
+The engine checks each fragment in this order, and the first failing check
+names its class. The class decides the outcome.
+
+==  ==========  ===========================================================================
+#   class       condition
+==  ==========  ===========================================================================
+1   header      hdr_err is set
+2   descriptor  length is 0; offset is not a multiple of 8; offset is below the end of the
+                previous fragment of the frame, rounded up to 8; offset + length exceeds the
+                frame length
+3   frame       as under frames and bursts
+4   burst       US: no good burst, or outside its window
+5   port ID     the port ID is not in the classifier
+6   burst       US: ONU differs from the burst owner, or a broadcast port ID
+7   key         see keys; also a key needed while the port's keys are being zeroized
+8   reuse       the counter blocks are not above the slot's high-water mark
+==  ==========  ===========================================================================
+
+The end of the previous fragment is updated by every fragment that passes
+checks 1 and 2, and is reset by a frame mark. The engine then checks the
+length against the beats. For a fragment with no header or descriptor error,
+the last beat must be beat ``ceil(length / 8) - 1`` with TLAST and the
+matching TKEEP, and every earlier beat must have TKEEP all ones and no TLAST.
+A fragment with a header or descriptor error is taken as received, up to its
+TLAST.
+
+* TLAST early, or a partial TKEEP before the last beat: that beat is the
+  fragment's last output beat, with TLAST and class length.
+* TLAST missing on the last beat: that beat leaves with TLAST and class
+  length, and the input beats up to TLAST are dropped. Their bytes are
+  counted under class length, whatever the fragment's own class, because the
+  intake drops them before the fragment's decision is known.
+* TLAST on time with the wrong TKEEP: the beat leaves with class length.
+
+Outcomes
+--------
+
+Every fragment has exactly one outcome (passed, dropped, cut or flagged)
+under one class.
+
+==============  ======================================  ==============================================
+class           DS                                      US
+==============  ======================================  ==============================================
+none            passed, encrypted or clear              passed, decrypted or clear
+header to       dropped                                 flagged and passed unchanged, or dropped, by
+reuse (1 to 7)                                          the US policy bit of the class
+length (8)      cut at the faulty beat                  cut at the faulty beat
+contract (9)    not used                                dropped or cut, see the rate contract
+deadline (10)   cut                                     cut
+init (11)       not used                                dropped
+==============  ======================================  ==============================================
+
+* A dropped fragment never leaves. All its bytes are counted under its class.
+* A flagged fragment leaves unchanged (not decrypted), with err and err_class
+  on its last beat.
+* A fragment is cut when a fault is found after some of its beats may have
+  left. For length faults the faulty beat leaves as the last beat, as above.
+  For a missing keystream block, a null beat with TLAST, err and class
+  deadline takes the place of the first beat that lacks its block, and the
+  fragment's later beats are dropped. When the block of the fragment's first
+  beat is already missing, the whole fragment is dropped instead, so that no
+  null beat appears at a packet start. Only the bytes not sent are counted as
+  dropped.
+* A beat never leaves in clear when its fragment was to be encrypted or
+  decrypted.
+
+Classification
+--------------
+
+Each port has a classifier of 4 ways of 256 rows with two entries a row, and
+an 8-entry stash. An entry holds a port ID, an ONU index (0 to 127), a
+broadcast bit, an encrypt bit and a valid bit. A lookup matches at most one
+entry, because an insert refuses a port ID that is already present.
+
+Way ``w`` hashes a port ID with an H3 function: the row is the XOR, over every
+bit ``i`` set in the port ID, of the constant ``Q[w][i]``.
+
+===  ============================================================================
+way  Q[w][0] to Q[w][15], hexadecimal
+===  ============================================================================
+0    3a c5 71 9e 2d b4 58 e7 16 ab 4f d2 83 6c f9 25
+1    d1 4b a6 1f e8 73 9c 35 ca 57 2e b9 64 f3 08 8d
+2    6f b2 19 c4 7d 26 e1 5a a3 3e d5 48 97 0b 7c f6
+3    94 2f db 63 0e c7 35 a8 51 ec 8a 1d bf 42 e5 79
+===  ============================================================================
+
+Insert places the entry in the candidate row with the fewest valid entries
+among rows with a free entry, the lowest way on a tie, in the lower free entry
+of that row. With no free candidate entry it takes the lowest free stash
+entry, and with none it fails (result full). Delete clears an entry and modify
+rewrites its ONU, broadcast and encrypt fields in place. Every update is a
+single row write, so a lookup sees either the old or the new entry.
+
+A DS fragment whose entry has encrypt clear passes in clear with key_index 0.
+Otherwise DS uses the ONU's DS active slot (the broadcast context's for a
+broadcast entry). US uses the slot named by key_index, for a clear or an
+encrypted port ID alike, except that key_index 0 is clear and allowed only for
+a port ID whose encrypt bit is clear.
+
+Keys, switching and reuse
+-------------------------
+
+Each port holds 258 key slots: slots A and B of each of its 128 ONUs, and two
+broadcast slots, which form one more context that behaves like an ONU. Keys
+are write-only. Each slot has a valid bit and a fresh bit, both set by a key
+load. Software must load distinct keys into distinct slots, across ports,
+because the counter block carries no port or ONU field.
+
+Each context holds, per direction, its active slot, and one switch record:
+the target slot, the switch frame ``F``, the end of the US grace window
+``E = F + grace`` (grace is the GRACE register at the announcement), and one
+taken bit per direction. Out of reset and after zeroize, both active slots are
+A and there is no switch record.
+
+A direction takes a switch at the first fragment of the context in that
+direction whose frame is confirmed, whose count is at least ``F``, and which
+has no error of classes 1 to 6. Taking sets the direction's active slot to
+the target and the taken bit. When DS takes, the old DS slot loses its fresh
+bit. Before a command on a context is judged, the engine also takes the
+switch in each direction whose confirmed frame count has reached ``F``, even
+without a fragment. Activation stays done when frame counts later go down.
+
+Key selection:
+
+* DS uses the DS active slot. It is a key error when that slot is not valid.
+* US accepts key_index 1 or 2 when the named slot is valid and is either the
+  US active slot or the other slot inside the grace window, that is when the
+  US switch is taken and ``F <= f <= E`` for the fragment's frame count ``f``.
+  Key index 3, an invalid slot or any other slot is a key error.
+
+The reuse guard keeps, per slot and direction, a high-water mark ``(hf, hi)``
+with a valid bit that a key load clears. A fragment with ``n = ceil(length /
+16)`` blocks from block index ``i = offset / 8`` in frame ``f`` may use the slot
+only if the mark is not valid or ``(f, i)`` is at or above ``(hf, hi)`` in
+frame-then-index order. Otherwise it is a reuse error. A fragment that is
+encrypted or decrypted moves the mark to ``(f, i + n)``, or to ``(f + 1, 0)``
+when ``i + n`` reaches 2^15. Fragments that are cleared, dropped or flagged
+leave the mark alone.
+
+Counter blocks and keystream
+----------------------------
+
+=======  =============================================
+bits     field
+=======  =============================================
+127      direction, 0 for DS, 1 for US
+126:72   zero
+71:24    frame count
+23:0     block index
+=======  =============================================
+
+Block ``k`` of a fragment at offset ``o`` has index ``o / 8 + k`` and covers
+payload bytes ``16k`` to ``16k + 15``. Its keystream is AES-128 of the counter
+block under the slot's key, with byte 0 in bits 127:120. Keystream byte ``j``
+is XORed onto payload byte ``16k + j``, so beat ``2k`` uses keystream bytes 0
+to 7 on lanes 0 to 7 and beat ``2k + 1`` bytes 8 to 15.
+
+Latency
+-------
+
+A beat accepted at cycle ``t`` (TVALID and, on DS, TREADY) is presented at
+the output in cycle ``t + 48``. A null terminator leaves in the cycle of the
+beat it replaces.
+
+On DS, every accepted beat takes one entry of the port's delay line, and the
+entries leave in order, at most one per cycle. An entry is due in cycle ``t +
+48``. It leaves in the first cycle at or after that which follows the cycle
+in which the entry before it left. A beat that is sent also needs
+m_ds_tready_i high in that cycle, while an entry of a dropped fragment leaves
+with no beat and needs no TREADY. After the sink has held TREADY low, the
+output can therefore run behind by the number of dropped entries queued
+behind the held beat, until it catches up at a gap in the input. We depart
+here from the plan, which had entries wait only while TREADY is low, because
+the delay line has one read port and cannot remove several entries in one
+cycle.
+
+Registers
+---------
+
+APB4 with 12-bit byte addresses, 32-bit data and no wait states (PREADY is
+high except in reset). Accesses are to whole words. An access to an unmapped
+address, a write to a read-only register, a write with PSTRB other than
+``1111``, and a CMD write while a command is busy end with PSLVERR and have no
+effect. Reads of write-only registers return zero. The C header
+``include/lve_regs.h`` gives the same map.
+
+======  ===============  ====  =======================================================================
+offset  name             type  fields
+======  ===============  ====  =======================================================================
+0x000   ID               RO    0x4C564530
+0x004   VERSION          RO    0x00010000
+0x008   CONFIG           RO    [3:0] ports, [7:4] pipelines
+0x00C   STATUS           RO    [0] ready, [1] self-test done, [2] self-test failed, [3] command busy,
+                               [4] a zeroize sweep is running
+0x010   FRAME_LEN_DS     RW    [18:0] DS frame length in bytes, reset 262144
+0x014   FRAME_LEN_US     RW    [18:0] US frame length in bytes, reset 262144
+0x018   GRACE            RW    [7:0] US grace window in frames, reset 1
+0x01C   US_POLICY        RW    [7:1] per class 1 to 7: 1 drops, 0 flags and passes; other bits read 0
+0x020   IRQ_STATUS       W1C   [11:1] a fragment was counted in class 1 to 11, [12] self-test failed,
+                               [13] command done
+0x024   IRQ_ENABLE       RW    [13:1], irq_o = OR of IRQ_STATUS and IRQ_ENABLE
+0x030   CMD              WO    [3:0] opcode, [10:8] port; the write starts the command
+0x034   CMD_STATUS       RO    [0] busy, [1] done, [11:8] result
+0x038   CMD_PORT_ID      RW    [15:0]
+0x03C   CMD_ENTRY        RW    [6:0] ONU, [8] broadcast, [9] encrypt, [12] slot (0 A, 1 B)
+0x040   CMD_FRAME_LO     RW    switch frame [31:0]
+0x044   CMD_FRAME_HI     RW    switch frame [47:32] in [15:0]
+0x048   CMD_READ         RO    classifier read: [6:0] ONU, [8] broadcast, [9] encrypt, [10] valid,
+                               [17:16] way, [18] in stash, [31:24] row or stash entry
+0x050   KEY0 to KEY3     WO    key bytes 4n to 4n+3, byte 4n in [31:24]; privileged secure access only
+0x060   SNAP             WO    any write copies the cycle counter and pipeline counters at once
+0x064   SNAP_CYCLES_LO   RO    cycles since reset [31:0]
+0x068   SNAP_CYCLES_HI   RO    [15:0] cycles [47:32]
+0x070   PIPE_LO(i)       RO    at 0x070 + 8i: blocks issued to pipeline i [31:0]
+0x074   PIPE_HI(i)       RO    at 0x074 + 8i: [15:0] blocks [47:32]
+0x0A0   CNT_SEL          RW    [3:0] class, [7:4] port-direction (2 x port + dir); a write copies
+                               both counters at once
+0x0A4   CNT_FRAGS_LO     RO    fragments [31:0]
+0x0A8   CNT_FRAGS_HI     RO    [15:0] fragments [47:32]
+0x0AC   CNT_BYTES_LO     RO    bytes [31:0]
+0x0B0   CNT_BYTES_HI     RO    [15:0] bytes [47:32]
+======  ===============  ====  =======================================================================
+
+A KEY write without PPROT[0] set (privileged) and PPROT[1] clear (secure)
+ends with PSLVERR. The key registers clear when a key load completes. Pipeline
+counters of absent pipelines read zero.
+
+Statistics
+~~~~~~~~~~
+
+Each port-direction has, per class, a fragment counter and a byte counter of
+48 bits. Class none counts fragments passed clean and every payload byte
+sent, including those of flagged and cut fragments. Each other class counts
+its fragments and the bytes dropped under it. So every input byte is either
+sent once or counted once, and the input bytes of a port-direction equal the
+sum of its byte counters. IRQ_STATUS bit ``c`` is set when a fragment or a
+byte is counted in class ``c``.
+
+Commands
+~~~~~~~~
+
+Software writes the argument registers, then CMD, then polls CMD_STATUS until
+busy clears. Done stays set until the next CMD write. One command runs at a
+time in the whole engine.
+
+======  ==========  ===========================================================
+opcode  command     arguments
+======  ==========  ===========================================================
+1       insert      port ID, ONU, broadcast, encrypt
+2       delete      port ID
+3       modify      port ID, ONU, broadcast, encrypt
+4       read        port ID; the result goes to CMD_READ
+5       key load    ONU or broadcast, slot, KEY0 to KEY3
+6       announce    ONU or broadcast, target slot, switch frame
+7       zeroize     the port; done when its clearing sweep ends
+======  ==========  ===========================================================
+
+A port above CONFIG.ports or an unknown opcode gives result bad argument.
+
+======  =============  =================================================================
+result  name           meaning
+======  =============  =================================================================
+0       ok
+1       full           insert found no free entry
+2       duplicate      insert of a port ID already present
+3       missing        delete, modify or read of an absent port ID
+4       in use         key load into a valid slot that a direction has active
+5       pending        key load into the target of a switch not taken in both directions
+6       grace          key load into the old slot while the grace window is open
+7       zeroizing      key load or announce while the port's keys are being cleared
+8       past           F is not above a direction's confirmed frame count
+9       active         the target is an active slot
+10      empty          the target is not valid
+11      stale          the target is not fresh
+12      half           the previous switch is taken in one direction only
+13      grace          the previous switch's grace window is open
+14      bad argument
+======  =============  =================================================================
+
+A key load is judged in the order zeroizing, in use, pending, grace. An
+announcement is judged in the order zeroizing, past, half, grace, active,
+empty, stale. Both first take due switches as described under keys. The
+grace window counts as open when the US switch is taken and ``F <= fu <= E``
+for the US confirmed frame count ``fu``. A direction with no confirmed frame
+since reset sets no bound for past and keeps the window closed. A switch
+record that neither direction has taken is replaced by a new announcement. A
+key load sets valid and fresh and clears both high-water marks of the slot.
+
+Zeroize clears the valid bit of every key slot of the port at once, then
+clears the key RAM, the context states and the high-water marks in a sweep of
+256 cycles. Fragments that need a key during the sweep are key errors.
+
+Order where requests meet
+-------------------------
+
+* A command and the fragments of its port are ordered by the port's merge. A
+  command applies to exactly the fragments that enter the merge after it. A
+  fragment whose first beat was accepted more than 16 cycles before the CMD
+  write is ordered before the command. A fragment whose first beat is
+  accepted after CMD_STATUS shows the command done is ordered after it. For
+  fragments in between, the order is free.
+* Frame marks, fragments and commands of one port are seen in one order. A
+  command compares against the confirmed frame counts of the marks and
+  fragments ordered before it.
+* DS and US of one port share the merge, but no outcome depends on their
+  relative order.
+* Two commands never meet, because the next command is refused while one is
+  busy.
+* A classifier lookup and an update of the same row: the lookup sees the old
+  entry or the new one, never neither.
+* A key load and a fragment on the same slot: the load is refused while the
+  slot is active, pending or in its grace window, so no fragment sees its key
+  change.
+* A counter update and a snapshot in the same cycle: the snapshot holds the
+  value before the update.
+* An interrupt status bit set and cleared in the same cycle stays set.
+
+Reset and initialization
+------------------------
+
+There is one clock domain, so a reset always resets the whole engine. While
+rst_ni is low, and for the two cycles its release takes through the reset
+synchronizer, s_ds_tready_o is low, US input beats are ignored, every output
+TVALID is low and PREADY is low. Fragments in flight are lost and not counted.
+Counters, registers and interrupt state return to their reset values.
+
+After reset the engine runs, together:
+
+* a known-answer test that encrypts the FIPS-197 Appendix C.1 block through
+  every pipeline and compares the result;
+* a clearing sweep of every RAM that holds state: classifier rows and stash,
+  context states, keys and high-water marks, over 256 cycles.
+
+Until both have finished and the test has passed, STATUS.ready is low,
+s_ds_tready_o stays low, a CMD write ends with PSLVERR, and US packets are
+dropped and counted under class init. Register reads and writes other than
+CMD work. A failed self-test keeps the engine in this state and sets
+IRQ_STATUS[12].
