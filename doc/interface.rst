@@ -238,13 +238,18 @@ matching TKEEP, and every earlier beat must have TKEEP all ones and no TLAST.
 A fragment with a header or descriptor error is taken as received, up to its
 TLAST.
 
-* TLAST early, or a partial TKEEP before the last beat: that beat is the
-  fragment's last output beat, with TLAST and class length.
+* TLAST early: that beat is the fragment's last output beat, with TLAST and
+  class length.
+* A partial TKEEP before the last beat: that beat is the fragment's last
+  output beat, with TLAST and class length, and the input beats after it up
+  to TLAST are dropped.
 * TLAST missing on the last beat: that beat leaves with TLAST and class
-  length, and the input beats up to TLAST are dropped. Their bytes are
-  counted under class length, whatever the fragment's own class, because the
-  intake drops them before the fragment's decision is known.
+  length, and the input beats after it up to TLAST are dropped.
 * TLAST on time with the wrong TKEEP: the beat leaves with class length.
+
+The intake drops the beats after a length fault before the fragment's
+decision is known, so their bytes are counted under class length whatever
+the fragment's own class, and no fragment is counted under length for them.
 
 Outcomes
 --------
@@ -275,6 +280,8 @@ init (11)       not used                                dropped
   beat is already missing, the whole fragment is dropped instead, so that no
   null beat appears at a packet start. Only the bytes not sent are counted as
   dropped.
+* A cut keeps the class of a fragment that already has one from its
+  decision (for example a flagged US fragment cut for the contract).
 * A beat never leaves in clear when its fragment was to be encrypted or
   decrypted.
 
@@ -376,17 +383,24 @@ A beat accepted at cycle ``t`` (TVALID and, on DS, TREADY) is presented at
 the output in cycle ``t + 48``. A null terminator leaves in the cycle of the
 beat it replaces.
 
-On DS, every accepted beat takes one entry of the port's delay line, and the
-entries leave in order, at most one per cycle. An entry is due in cycle ``t +
-48``. It leaves in the first cycle at or after that which follows the cycle
-in which the entry before it left. A beat that is sent also needs
-m_ds_tready_i high in that cycle, while an entry of a dropped fragment leaves
-with no beat and needs no TREADY. After the sink has held TREADY low, the
-output can therefore run behind by the number of dropped entries queued
-behind the held beat, until it catches up at a gap in the input. We depart
-here from the plan, which had entries wait only while TREADY is low, because
-the delay line has one read port and cannot remove several entries in one
-cycle.
+On DS the output path is the port's delay line followed by two registers, a
+read stage and the output register. Every accepted beat and mark takes one
+entry of the delay line, except beats that the intake drops (after a length
+fault or for the contract), and each entry is due in cycle ``t + 46``. In each
+cycle, in this order:
+
+* the beat in the output register leaves if m_ds_tready_i is high;
+* the entry in the read stage moves into the output register if it is a beat
+  to be sent and the output register is empty or its beat is leaving, and
+  an entry of a dropped fragment is removed from the read stage at once;
+* the oldest entry of the delay line moves into the read stage if it is due
+  and the read stage is empty or its entry is moving on.
+
+Without backpressure this gives exactly ``t + 48``. After the sink has held
+TREADY low, the output runs behind until a gap in the input lets it catch up.
+We depart here from the plan, which had entries wait only while TREADY is
+low, because the delay line has one read port and takes one entry a cycle,
+and an entry of a dropped fragment still takes its turn.
 
 Registers
 ---------

@@ -95,6 +95,7 @@ typedef struct {
   int cls;
   int length_rule;
   int skipping;
+  int overrun;   /* TLAST missing on the last beat, later beats dropped at intake */
   int beat;
   int beats;
   int last_keep;
@@ -106,6 +107,7 @@ typedef struct {
   uint8_t keystream[16];
   uint64_t sent;
   uint64_t dropped;
+  uint64_t overrun_bytes;
 
   uint64_t frags[LVE_CLASSES];
   uint64_t bytes[LVE_CLASSES];
@@ -539,8 +541,9 @@ static void decide(port_t *port, int dir, uint64_t user) {
     pd->length_rule = 1;
   }
 
-  /* lost mark: the first matching fragment confirms */
-  if (pd->seen && pd->skip && !pd->confirmed && fcnt_low == (int)(pd->cur & 0xF)) {
+  /* lost mark: the first matching fragment that passes checks 1 and 2 confirms */
+  if (pd->length_rule && pd->seen && pd->skip && !pd->confirmed &&
+      fcnt_low == (int)(pd->cur & 0xF)) {
     pd->confirmed = 1;
     pd->skip = 0;
     pd->seq = (pd->cur + 1) & FCNT_MASK;
@@ -669,6 +672,7 @@ static uint64_t transform(pd_t *pd, int dir, uint64_t data) {
 }
 
 static void finish(pd_t *pd) {
+  count(pd, LVE_CLASS_LENGTH, 0, pd->overrun_bytes);
   if (pd->action == ACT_DROP) {
     count(pd, pd->cls, 1, pd->dropped);
   } else {
@@ -709,6 +713,8 @@ int lve_model_beat(int port_index, int dir, uint64_t data, int keep, int last, u
     pd->skipping = 0;
     pd->sent = 0;
     pd->dropped = 0;
+    pd->overrun = 0;
+    pd->overrun_bytes = 0;
     pd->beats = (int)((length + 7) / 8);
     pd->last_keep = length ? (int)((1u << (length - 8 * (pd->beats - 1))) - 1) : 0;
     decide(port, dir, user);
@@ -717,11 +723,24 @@ int lve_model_beat(int port_index, int dir, uint64_t data, int keep, int last, u
 
   if (pd->action == ACT_CRYPT) flags |= LVE_BEAT_CRYPT;
   if (pd->action == ACT_DROP || pd->skipping) {
-    pd->dropped += (uint64_t)popcount8(keep);
+    /* The intake drops the beats after a length fault before the decision is known, so they
+       take no delay-line entry, and the bytes after a missing TLAST are counted as length. */
+    if (pd->skipping) {
+      flags |= LVE_BEAT_INTAKE;
+      if (pd->overrun) pd->overrun_bytes += (uint64_t)popcount8(keep);
+      else pd->dropped += (uint64_t)popcount8(keep);
+    } else {
+      pd->dropped += (uint64_t)popcount8(keep);
+      if (pd->length_rule && !last) {
+        int final_beat = pd->beat == pd->beats - 1;
+        pd->skipping = final_beat || keep != 0xFF;
+        pd->overrun = final_beat;
+      }
+    }
     if (pd->action == ACT_DROP) flags |= LVE_BEAT_DROPPED;
     if (last) {
       flags |= LVE_BEAT_END | ((pd->cls & 0xF) << LVE_BEAT_CLASS_SHIFT);
-      if (pd->skipping) flags |= LVE_BEAT_CUT;
+      if (pd->skipping && pd->action != ACT_DROP) flags |= LVE_BEAT_CUT;
       finish(pd);
     }
     pd->beat++;
@@ -741,6 +760,7 @@ int lve_model_beat(int port_index, int dir, uint64_t data, int keep, int last, u
       /* an earlier check already named the class of a flagged fragment */
       if (pd->cls == LVE_CLASS_NONE) pd->cls = LVE_CLASS_LENGTH;
       pd->skipping = !last;
+      pd->overrun = final_beat && !last;
       flags |= LVE_BEAT_CUT;
     }
     end_fragment = final_beat || fault;

@@ -18,6 +18,7 @@ extern "C" {
 #define LVE_BEAT_FRAGMENT_END (1 << 7)   /* last output beat of the fragment */
 #define LVE_BEAT_CLASS_SHIFT  8
 #define LVE_BEAT_CLASS_MASK   (0xF << LVE_BEAT_CLASS_SHIFT)
+#define LVE_BEAT_INTAKE       (1 << 12)  /* dropped by the length rule, no delay-line entry */
 
 /* CONFIGURATION AND STATE */
 void lve_model_init(int ports);

@@ -158,6 +158,45 @@ int main(void) {
           "TLAST early", LVE_CLASS_LENGTH, flags_class(flags));
   }
 
+  /* missing TLAST on a frame-error fragment: the overrun goes to class length */
+  {
+    uint64_t user, frags_before, bytes_before, frags, bytes, length_before, length_bytes;
+    int keep, last;
+    lve_model_counter(0, 0, LVE_CLASS_FRAME, &frags_before, &bytes_before);
+    lve_model_counter(0, 0, LVE_CLASS_LENGTH, &frags, &length_before);
+    mark(0, 0, 10);
+    lve_model_beat(0, 0, 0, 0xFF, 0, desc(first, 16, 0, 3), &out, &keep, &last, &user);
+    lve_model_beat(0, 0, 0, 0xFF, 0, 0, &out, &keep, &last, &user);
+    lve_model_beat(0, 0, 0, 0xFF, 0, 0, &out, &keep, &last, &user);
+    flags = lve_model_beat(0, 0, 0, 0x07, 1, 0, &out, &keep, &last, &user);
+    lve_model_counter(0, 0, LVE_CLASS_FRAME, &frags, &bytes);
+    check(flags_class(flags) == LVE_CLASS_FRAME && frags == frags_before + 1 &&
+              bytes == bytes_before + 16,
+          "frame error keeps its own bytes", bytes_before + 16, bytes);
+    lve_model_counter(0, 0, LVE_CLASS_LENGTH, &frags, &length_bytes);
+    check(length_bytes == length_before + 11, "overrun bytes under length", length_before + 11,
+          length_bytes);
+  }
+
+  /* a skip candidate is confirmed only by a fragment that passes checks 1 and 2 */
+  {
+    uint64_t user, count;
+    int keep, last;
+    mark(0, 1, 100);
+    mark(0, 1, 101);
+    mark(0, 1, 103);
+    flags = lve_model_beat(0, 1, 0, 0xFF, 1, desc(first, 8, 0, 103) | (1ull << 51), &out, &keep,
+                           &last, &user);
+    check(lve_model_confirmed(0, 1, &count) && count == 101, "header error confirms no skip", 101,
+          count);
+    flags = lve_model_beat(0, 1, 0, 0xFF, 1, desc(first, 8, 3, 103), &out, &keep, &last, &user);
+    check(lve_model_confirmed(0, 1, &count) && count == 101, "descriptor error confirms no skip",
+          101, count);
+    flags = lve_model_beat(0, 1, 0, 0xFF, 1, desc(first, 8, 8, 103), &out, &keep, &last, &user);
+    check(lve_model_confirmed(0, 1, &count) && count == 103, "good fragment confirms the skip",
+          103, count);
+  }
+
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0 || passed == 0;
 }

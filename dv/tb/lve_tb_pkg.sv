@@ -83,6 +83,7 @@ package lve_tb_pkg;
   localparam int BEAT_DROPPED = 1 << 5;
   localparam int BEAT_CUT = 1 << 6;
   localparam int BEAT_FRAGMENT_END = 1 << 7;
+  localparam int BEAT_INTAKE = 1 << 12;
 
   localparam int unsigned BCAST_CONTEXT = 128;
   localparam int unsigned PD_COUNT = MAX_PD;
@@ -177,6 +178,7 @@ package lve_tb_pkg;
     bit              probe;
     fault_e          fault;
     fault_e          after;  // the fault a probe follows
+    bit              lost_frame;  // sent in a frame whose mark was lost
 
     function void add_beat(logic [63:0] value, logic [7:0] lanes, bit end_of_packet);
       data.push_back(value);
@@ -355,6 +357,8 @@ package lve_tb_pkg;
     fault_e               last_fault;
     bit                   fault_in_frame;
     bit                   mark_fault;  // this frame's mark was lost or corrupted
+    bit                   mark_lost;
+    int                   mark_gap;    // idle cycles before every mark
 
     localparam longint unsigned LINE_WORD = 34112;  // 533 MHz over 156.25 M words per second
 
@@ -399,6 +403,7 @@ package lve_tb_pkg;
     task send(lve_packet packet);
       if (epoch != env.epoch) return;
       while ((env.gate[port] || !env.live) && epoch == env.epoch) @(posedge vif.clk);
+      if (packet.mark) repeat (mark_gap) @(posedge vif.clk);
       if (pace == PACE_LINE && !packet.mark) next_slot();
       for (int beat = 0; beat < packet.data.size() && epoch == env.epoch; beat++) begin
         if (pace == PACE_LINE) begin
@@ -539,6 +544,8 @@ package lve_tb_pkg;
         probe_next_fragment = probes;
         fault_in_frame = 1'b1;
         env.faults_injected++;
+      end else if (mark_lost) begin
+        packet.lost_frame = 1'b1;
       end else if (probe_next_fragment && env.is_provisioned(port, port_id, dir)) begin
         packet.probe = 1'b1;
         packet.after = last_fault;
@@ -556,6 +563,7 @@ package lve_tb_pkg;
       mark.fcnt = corrupt ? {16'($urandom()), 32'($urandom())} : count;
       fault_in_frame = lost || corrupt;
       mark_fault = lost || corrupt;
+      mark_lost = lost;
       if (fault_in_frame) begin
         env.faults_injected++;
         last_fault = lost ? FAULT_MARK_LOST : FAULT_MARK_CORRUPT;
@@ -686,6 +694,16 @@ package lve_tb_pkg;
     int                   trace_pd = -1;
     virtual lve_apb_if    apb;
     longint unsigned      frames_out[PD_COUNT];
+    bit                   in_lost[PD_COUNT];
+    int                   lost_frame_errors;  // fragments of a frame with a lost mark, by class
+    int                   lost_descriptor_errors;
+
+    // A port-direction that breaks the rate contract: its beats may be dropped or cut.
+    bit                   loose[PD_COUNT];
+    int                   loose_state[PD_COUNT];  // 0 passing, 1 dropped, 2 cut
+    longint unsigned      loose_passed[PD_COUNT];
+    longint unsigned      loose_contract[PD_COUNT];
+    longint unsigned      loose_bytes_out[PD_COUNT];
 
     function new(lve_env env);
       this.env = env;
@@ -704,6 +722,10 @@ package lve_tb_pkg;
         out_equal_bytes[pd] = 0;
         out_bytes[pd] = 0;
         out_bad[pd] = 0;
+        loose_state[pd] = 0;
+        loose_passed[pd] = 0;
+        loose_contract[pd] = 0;
+        loose_bytes_out[pd] = 0;
       end
     endfunction
 
@@ -749,15 +771,19 @@ package lve_tb_pkg;
         lve_packet packet;
         in_beat[pd] = 0;
         in_probe[pd] = 1'b0;
+        in_lost[pd] = 1'b0;
         if (env.sent[pd].size() > 0) begin
           packet = env.sent[pd].pop_front();
           in_probe[pd] = packet.probe;
           in_after[pd] = packet.after;
+          in_lost[pd] = packet.lost_frame && !(flags & BEAT_MARK);
         end
         in_encrypt[pd] = !(flags & BEAT_MARK) && env.pid_encrypt(port, int'(user[15:0]));
       end
 
-      if (flags & BEAT_EMIT) begin
+      // Every DS beat that passes the intake takes a delay-line entry, so the beats of dropped
+      // fragments are queued as well. Beats after a length fault never reach the delay line.
+      if ((flags & BEAT_EMIT) || (dir == 0 && !(flags & BEAT_INTAKE))) begin
         item.t = cycle;
         item.data = out_data;
         item.in_data = data;
@@ -769,8 +795,18 @@ package lve_tb_pkg;
         item.encrypt_provisioned = in_encrypt[pd];
         item.probe = in_probe[pd];
         expected[pd].push_back(item);
-      end else begin
-        dropped_beats[pd]++;
+      end
+      if (!(flags & BEAT_EMIT)) dropped_beats[pd]++;
+
+      // Fragments of a frame whose mark was lost fail check 2 or 3.
+      if ((flags & BEAT_END) && in_lost[pd]) begin
+        int cls = (flags >> 8) & 15;
+        lve_log::check(cls == lve_reg("CLASS_DESCRIPTOR") || cls == lve_reg("CLASS_FRAME"),
+                       $sformatf("port %0d dir %0d fragment after a lost mark", port, dir),
+                       "class descriptor or frame", $sformatf("class %0d", cls));
+        if (cls == lve_reg("CLASS_FRAME")) lost_frame_errors++;
+        else lost_descriptor_errors++;
+        in_lost[pd] = 1'b0;
       end
 
       if ((flags & BEAT_END) && in_probe[pd] && !(flags & BEAT_MARK) &&
@@ -850,6 +886,10 @@ package lve_tb_pkg;
 
       if (pd == trace_pd && valid)
         lve_log::note($sformatf("out %016h/%02h/%0d/%016h ready %0d", data, keep, last, user, ready));
+      if (loose[pd]) begin
+        take_loose(port, valid, data, keep, last, user, cycle);
+        return;
+      end
 
       // a held DS beat must stay put
       if (dir == 0 && held[pd]) begin
@@ -863,6 +903,27 @@ package lve_tb_pkg;
       held_user[pd] = user;
       held_keep[pd] = keep;
       held_last[pd] = last;
+
+      // DS entries of dropped beats leave with no beat, one per cycle, without TREADY
+      if (dir == 0 && expected[pd].size() > 0 && !(expected[pd][0].flags & BEAT_EMIT)) begin
+        eligible = expected[pd][0].t + env.latency;
+        if (last_handshake[pd] + 1 > eligible) eligible = last_handshake[pd] + 1;
+        if (!handshake) begin
+          if (cycle >= eligible) begin
+            void'(expected[pd].pop_front());
+            last_handshake[pd] = cycle;
+          end
+          return;
+        end
+
+        // A beat came out while a dropped entry was due, so it is checked against the next beat.
+        while (expected[pd].size() > 0 && !(expected[pd][0].flags & BEAT_EMIT)) begin
+          eligible = expected[pd][0].t + env.latency;
+          if (last_handshake[pd] + 1 > eligible) eligible = last_handshake[pd] + 1;
+          last_handshake[pd] = eligible;
+          void'(expected[pd].pop_front());
+        end
+      end
 
       if (expected[pd].size() == 0) begin
         if (handshake)
@@ -905,6 +966,57 @@ package lve_tb_pkg;
                                 expected[pd][0].keep, expected[pd][0].last, expected[pd][0].user,
                                 eligible), "no beat");
       end
+    endfunction
+
+    // US only. Each beat the model expects either leaves on time, or is replaced by a null
+    // terminator of class contract, or is missing together with the rest of its fragment.
+    function void take_loose(int port, bit valid, logic [63:0] data, logic [7:0] keep, bit last,
+                             logic [63:0] user, longint unsigned cycle);
+      int pd = 2 * port + 1;
+      string where;
+      expected_t item;
+      if (expected[pd].size() == 0 || expected[pd][0].t + env.latency > cycle) begin
+        if (valid)
+          lve_log::fail($sformatf("port %0d US output", port), "no beat",
+                        $sformatf("%016h/%02h/%0d/%016h", data, keep, last, user));
+        return;
+      end
+      item = expected[pd].pop_front();
+      where = $sformatf("port %0d US beat in at %0d", port, item.t);
+      if (item.beat == 0) loose_state[pd] = 0;
+
+      if (!valid) begin
+        if (item.flags & BEAT_MARK) begin
+          lve_log::fail({where, " mark"}, "sent", "missing");
+        end else if (loose_state[pd] == 0) begin
+          lve_log::check(item.beat == 0, {where, " missing beat"}, "null terminator or whole fragment dropped",
+                         "no beat");
+          loose_state[pd] = 1;
+          loose_contract[pd]++;
+        end
+        return;
+      end
+
+      if (loose_state[pd] != 0) begin
+        lve_log::fail({where, " beat of a dropped or cut fragment"}, "no beat",
+                      $sformatf("%016h/%02h/%0d/%016h", data, keep, last, user));
+      end else if (keep == 0 && last && !(item.flags & BEAT_MARK)) begin
+        logic [63:0] terminator = item.user;
+        terminator[60:56] = {1'b1, 4'(lve_reg("CLASS_CONTRACT"))};
+        lve_log::check(item.beat != 0 && data == 0 && user == terminator,
+                       {where, " null terminator"},
+                       $sformatf("%016h/00/1/%016h, not at a packet start", 64'h0, terminator),
+                       $sformatf("%016h/%02h/%0d/%016h, beat %0d", data, keep, last, user, item.beat));
+        loose_state[pd] = 2;
+        loose_contract[pd]++;
+      end else begin
+        compare(port, 1, item, data, keep, last, user, cycle);
+        loose_bytes_out[pd] += popcount8(keep);
+        if ((item.flags & BEAT_FRAGMENT_END) && !(item.flags & BEAT_MARK) &&
+            ((item.flags >> 8) & 15) == 0)
+          loose_passed[pd]++;
+      end
+      env.progress = cycle;
     endfunction
 
     task run();
@@ -1105,12 +1217,13 @@ package lve_tb_pkg;
     // The port's traffic pauses around every command, so that no fragment is
     // accepted in the window where its order against the command is free.
     task command(int opcode, int port, int port_id, int entry, logic [127:0] key,
-                 longint unsigned frame, output int result, input int expect_result = -1);
+                 longint unsigned frame, output int result, input int expect_result = -1,
+                 input bit pause = 1'b1);
       int expected, expected_read, status, read_word, polls;
       bit slverr;
       int rdata;
-      gate[port] = 1'b1;
-      if (traffic_on) repeat (20) @(posedge ctl.clk);
+      gate[port] = pause;
+      if (traffic_on && pause) repeat (20) @(posedge ctl.clk);
 
       apb.write(reg_addr("CMD_PORT_ID"), port_id);
       apb.write(reg_addr("CMD_ENTRY"), entry);
@@ -1217,10 +1330,12 @@ package lve_tb_pkg;
     endtask
 
     // TRAFFIC
-    task start_traffic();
+    // A negative mask starts every port-direction.
+    task start_traffic(longint mask = -1);
       traffic_on = 1'b1;
       for (int pd = 0; pd < 2 * ports; pd++) begin
         automatic lve_framer framer = framers[pd];
+        if (!mask[pd]) continue;
         framer.running = 1'b1;
         fork
           framer.run();
@@ -1280,6 +1395,10 @@ package lve_tb_pkg;
       for (int port = 0; port < ports; port++) begin
         for (int dir = 0; dir < 2; dir++) begin
           longint unsigned byte_sum = 0;
+          if (scoreboard.loose[2*port+dir]) begin
+            check_loose_counters(port, dir, irq_expected);
+            continue;
+          end
           for (int cls = 0; cls < classes; cls++) begin
             longint unsigned frags, bytes, model_frags, model_bytes;
             read_counter(port, dir, cls, frags, bytes);
@@ -1296,6 +1415,40 @@ package lve_tb_pkg;
                                scoreboard.input_bytes[2*port+dir], byte_sum);
         end
       end
+    endtask
+
+    // Contract drops are the design's own, so classes none and contract are checked against
+    // the output. Faults before the contract breaks keep their model counts.
+    task check_loose_counters(int port, int dir, inout int irq_expected);
+      int pd = 2 * port + dir;
+      int contract = lve_reg("CLASS_CONTRACT");
+      longint unsigned byte_sum = 0;
+      longint unsigned other_bytes = 0;
+      for (int cls = 1; cls < lve_reg("CLASSES"); cls++) begin
+        longint unsigned frags, bytes;
+        lve_model_counter(port, dir, cls, frags, bytes);
+        if (cls != contract) other_bytes += bytes;
+      end
+      for (int cls = 0; cls < lve_reg("CLASSES"); cls++) begin
+        longint unsigned frags, bytes, want_frags, want_bytes;
+        read_counter(port, dir, cls, frags, bytes);
+        lve_model_counter(port, dir, cls, want_frags, want_bytes);
+        if (cls == 0) begin
+          want_frags = scoreboard.loose_passed[pd];
+          want_bytes = scoreboard.loose_bytes_out[pd];
+        end else if (cls == contract) begin
+          want_frags = scoreboard.loose_contract[pd];
+          want_bytes = scoreboard.input_bytes[pd] - scoreboard.loose_bytes_out[pd] - other_bytes;
+        end
+        lve_log::check_value($sformatf("port %0d dir %0d class %0d fragments", port, dir, cls),
+                             want_frags, frags);
+        lve_log::check_value($sformatf("port %0d dir %0d class %0d bytes", port, dir, cls),
+                             want_bytes, bytes);
+        byte_sum += bytes;
+        if (cls > 0 && (frags != 0 || bytes != 0)) irq_expected |= 1 << cls;
+      end
+      lve_log::check_value($sformatf("port %0d dir %0d input bytes against counters", port, dir),
+                           scoreboard.input_bytes[pd], byte_sum);
     endtask
 
     task final_checks();

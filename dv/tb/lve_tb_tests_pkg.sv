@@ -613,6 +613,236 @@ package lve_tb_tests_pkg;
     endtask
   endclass
 
+  // SHORT FRAGMENTS UNDER LONG BACKPRESSURE
+  class lve_test_hold_short extends lve_test;
+    longint unsigned stalls;
+
+    function new(lve_env env);
+      super.new(env);
+      cycles = 12000;
+    endfunction
+
+    task count_stalls();
+      forever begin
+        @(posedge env.ctl.clk);
+        for (int port = 0; port < env.ports; port++)
+          if (env.live && env.ds_in.tvalid[port] && !env.ds_in.tready[port]) stalls++;
+      end
+    endtask
+
+    virtual task body();
+      longint unsigned deadline, contract;
+      bring_up(0);
+      set_framers(PACE_FULL, 1, 8, 0, 50);
+      for (int pd = 0; pd < 2 * env.ports; pd += 2) env.framers[pd].idle_percent = 0;
+      for (int port = 0; port < env.ports; port++) begin
+        env.sinks[port].mode = SINK_HOLD;
+        env.sinks[port].hold_cycles = $urandom_range(600, 300);
+        env.sinks[port].hold_every = 300;
+      end
+      fork
+        count_stalls();
+      join_none
+      env.start_traffic();
+      wait_cycles(cycles);
+      finish();
+
+      class_total(lve_reg("CLASS_DEADLINE"), deadline);
+      class_total(lve_reg("CLASS_CONTRACT"), contract);
+      lve_log::check_value("deadline fragments", 0, deadline);
+      lve_log::check_value("contract fragments", 0, contract);
+      lve_log::check(env.scoreboard.held_beats > 1000, "held DS beats", "over 1000",
+                     $sformatf("%0d", env.scoreboard.held_beats));
+      lve_log::check(stalls > 0, "DS input stalled by full records", "some cycles", "none");
+      lve_log::note($sformatf("%0d DS input cycles stalled, %0d held beats", stalls,
+                              env.scoreboard.held_beats));
+    endtask
+  endclass
+
+  // COMMANDS DURING FULL-RATE TRAFFIC
+  class lve_test_commands extends lve_test;
+    function new(lve_env env);
+      super.new(env);
+      cycles = 12000;
+    endfunction
+
+    virtual task body();
+      int spare[$];
+      int result, issued, refused;
+      int read_op = lve_reg("OP_READ");
+      int modify_op = lve_reg("OP_MODIFY");
+      int load_op = lve_reg("OP_KEY_LOAD");
+      longint unsigned stop;
+
+      bring_up(0);
+
+      // port IDs on port 0 that carry no traffic
+      for (int index = 0; index < 8; index++) begin
+        int port_id = env.unknown_pid(0);
+        env.command(lve_reg("OP_INSERT"), 0, port_id, lve_reg_entry(index, 0, 1, 0), '0, 0, result,
+                    lve_reg("RES_OK"));
+        env.shadow[0][port_id] = '{index, 1'b0, 1'b1};
+        spare.push_back(port_id);
+      end
+
+      set_framers(PACE_FULL, 1, 300, 5, 30);
+      env.framers[0].idle_percent = 0;
+      set_sinks(SINK_READY, 100);
+      env.start_traffic(64'b11);
+      wait_all_confirmed_port(0);
+
+      // Nothing here changes an outcome, so the traffic is not paused around the commands.
+      stop = lve_log::now() + cycles;
+      while (lve_log::now() < stop) begin
+        int port_id = spare[$urandom_range(spare.size() - 1)];
+        case ($urandom_range(2))
+          0: env.command(read_op, 0, port_id, 0, '0, 0, result, lve_reg("RES_OK"), 1'b0);
+          1: env.command(modify_op, 0, port_id,
+                         lve_reg_entry($urandom_range(127), 0, $urandom_range(1), 0), '0, 0, result,
+                         lve_reg("RES_OK"), 1'b0);
+          default: begin
+            env.command(load_op, 0, 0, lve_reg_entry($urandom_range(env.onus_used - 1), 0, 0, 0),
+                        random_key(), 0, result, lve_reg("RES_IN_USE"), 1'b0);
+            refused++;
+          end
+        endcase
+        issued++;
+      end
+      finish();
+      lve_log::check(issued > 100, "commands during traffic", "over 100", $sformatf("%0d", issued));
+      lve_log::note($sformatf("%0d commands during traffic, %0d refused key loads", issued, refused));
+    endtask
+
+    task wait_all_confirmed_port(int port);
+      wait_confirmed(port, 0, env.frame_base[port] + 1);
+      wait_confirmed(port, 1, env.frame_base[port] + 1);
+    endtask
+  endclass
+
+  // DS THROUGHPUT
+  class lve_test_throughput extends lve_test;
+    longint unsigned stalls;
+    longint unsigned accepted;
+    longint unsigned offered;
+    bit              counting;
+
+    function new(lve_env env);
+      super.new(env);
+      cycles = 16000;
+    endfunction
+
+    task monitor();
+      forever begin
+        @(posedge env.ctl.clk);
+        if (counting && env.ds_in.tvalid[0]) begin
+          offered++;
+          if (env.ds_in.tready[0]) accepted++;
+          else stalls++;
+        end
+      end
+    endtask
+
+    virtual task body();
+      env.frame_cycles = 2100;
+      env.frame_length = '{16384, 2048};
+      bring_up(0);
+      set_framers(PACE_FULL, 1024, 1024, 0, 0);
+      env.framers[0].idle_percent = 0;
+      env.framers[0].bcast_percent = 0;
+      set_sinks(SINK_READY, 100);
+      fork
+        monitor();
+      join_none
+      env.start_traffic(64'b1);
+      wait_confirmed(0, 0, env.frame_base[0] + 1);
+      counting = 1'b1;
+      wait_cycles(cycles);
+      counting = 1'b0;
+      finish();
+
+      lve_log::check_value("DS input cycles with TVALID and no TREADY", 0, stalls);
+      lve_log::check(offered > cycles * 9 / 10, "DS beats offered", $sformatf("over %0d", cycles * 9 / 10),
+                     $sformatf("%0d", offered));
+      lve_log::check(env.scoreboard.held_beats == 0 && env.scoreboard.latency_min == env.latency &&
+                     env.scoreboard.latency_max == env.latency, "latency with no backpressure",
+                     $sformatf("%0d on every beat", env.latency),
+                     $sformatf("%0d to %0d, %0d held", env.scoreboard.latency_min,
+                               env.scoreboard.latency_max, env.scoreboard.held_beats));
+      lve_log::note($sformatf("%0d beats accepted of %0d offered in %0d cycles", accepted, offered,
+                              cycles));
+    endtask
+  endclass
+
+  // US RATE CONTRACT
+  class lve_test_contract extends lve_test;
+    function new(lve_env env);
+      super.new(env);
+      cycles = 12000;
+    endfunction
+
+    virtual task body();
+      int pd = 1;
+      bring_up(0);
+      set_framers(PACE_FULL, 1, 300, 10, 20);
+      set_sinks(SINK_RANDOM, 85);
+
+      // Port 0 US sends a beat every cycle once its frames are confirmed, so that no flagged
+      // fragment is cut. Its marks follow an idle gap, so that they find room.
+      env.scoreboard.loose[pd] = 1'b1;
+      env.framers[pd].mark_gap = 64;
+      env.framers[pd].min_length = 64;
+      env.framers[pd].max_length = 400;
+      env.framers[pd].max_window = 1200;
+      env.start_traffic();
+      wait_all_confirmed();
+      env.framers[pd].pace = PACE_FULL;
+      env.framers[pd].idle_percent = 0;
+      wait_cycles(cycles);
+      finish();
+
+      lve_log::check(env.scoreboard.loose_contract[pd] > 0, "port 0 US contract fragments",
+                     "some", "none");
+      lve_log::check(env.scoreboard.loose_passed[pd] > 0, "port 0 US fragments passed", "some",
+                     "none");
+      lve_log::note($sformatf("port 0 US: %0d fragments passed, %0d dropped or cut, %0d of %0d bytes out",
+                              env.scoreboard.loose_passed[pd], env.scoreboard.loose_contract[pd],
+                              env.scoreboard.loose_bytes_out[pd], env.scoreboard.input_bytes[pd]));
+    endtask
+  endclass
+
+  // LOST FRAME MARKS
+  class lve_test_lost_mark extends lve_test;
+    function new(lve_env env);
+      super.new(env);
+      cycles = 8000;
+    endfunction
+
+    virtual task body();
+      env.frame_cycles = 700;
+      bring_up(8'b0000_1000);
+      set_framers(PACE_FULL, 1, 200, 5, 20);
+      set_sinks(SINK_RANDOM, 85);
+      env.start_traffic();
+      wait_all_confirmed();
+      repeat (4) begin
+        for (int pd = 0; pd < 2 * env.ports; pd++) env.framers[pd].faults.push_back(FAULT_MARK_LOST);
+        wait_cycles(3 * env.frame_cycles);
+      end
+      env.wait_faults_done();
+      wait_cycles(2 * env.frame_cycles);
+      finish();
+      lve_log::check(env.scoreboard.lost_frame_errors > 0, "frame errors after a lost mark",
+                     "some", "none");
+      lve_log::check(env.scoreboard.probes_recovered > 0 && env.scoreboard.probes_missed == 0,
+                     "clean from the next mark", "every probe clean",
+                     $sformatf("%0d recovered, %0d missed", env.scoreboard.probes_recovered,
+                               env.scoreboard.probes_missed));
+      lve_log::note($sformatf("after lost marks: %0d frame errors, %0d descriptor errors",
+                              env.scoreboard.lost_frame_errors,
+                              env.scoreboard.lost_descriptor_errors));
+    endtask
+  endclass
+
   function automatic lve_test lve_test_factory(string name, lve_env env);
     lve_test_smoke        smoke;
     lve_test_random       random;
@@ -622,6 +852,11 @@ package lve_tb_tests_pkg;
     lve_test_reset        reset;
     lve_test_load         load;
     lve_test_recovery     recovery;
+    lve_test_hold_short   hold_short;
+    lve_test_commands     commands;
+    lve_test_throughput   throughput;
+    lve_test_contract     contract;
+    lve_test_lost_mark    lost_mark;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -654,6 +889,26 @@ package lve_tb_tests_pkg;
       "recovery": begin
         recovery = new(env);
         return recovery;
+      end
+      "hold_short": begin
+        hold_short = new(env);
+        return hold_short;
+      end
+      "commands": begin
+        commands = new(env);
+        return commands;
+      end
+      "throughput": begin
+        throughput = new(env);
+        return throughput;
+      end
+      "contract": begin
+        contract = new(env);
+        return contract;
+      end
+      "lost_mark": begin
+        lost_mark = new(env);
+        return lost_mark;
       end
       default: return null;
     endcase

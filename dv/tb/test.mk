@@ -25,9 +25,15 @@ TB_SEEDS_reset := 1
 TB_SEEDS_load := 1
 TB_SEEDS_load_long := 1
 TB_SEEDS_recovery := 7
+TB_SEEDS_hold_short := 4
+TB_SEEDS_commands := 5
+TB_SEEDS_throughput := 6
+TB_SEEDS_contract := 8
+TB_SEEDS_lost_mark := 9
 
 .PHONY: test-model test-top test-top-smoke test-top-random test-top-layout test-top-latency \
-	test-top-backpressure test-top-errors test-top-reset test-top-load load recovery
+	test-top-backpressure test-top-errors test-top-reset test-top-load test-top-hold_short \
+	test-top-commands test-top-throughput test-top-contract test-top-lost_mark load recovery
 
 # MODEL
 $(TB_MODEL): $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
@@ -54,6 +60,30 @@ $(TB_BUILD)/verilator-%/Vtb: $(TB_SOURCES) $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
 	  -F dv/tb/tb_$*.f --top-module $(TB_TOP) -Mdir $(@D) -o Vtb $(abspath $(TB_MODEL_SRCS)) \
 	  -CFLAGS "-O2 -I$(abspath include) -I$(abspath dv/model)" -LDFLAGS "-lcrypto" \
 	  > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
+
+# COVERAGE BUILD
+# The smoke build holds one instance of every unit, so its runs reach every
+# line of the RTL at a fraction of the default build's compile time.
+TB_COVERAGE_TESTS := smoke random errors reset backpressure latency load
+
+$(TB_BUILD)/coverage/Vtb: $(TB_SOURCES) $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j $(or $(NPROC),2) \
+	  -Wno-fatal -Wno-lint -Wno-style --coverage-line --coverage-user \
+	  -F dv/tb/tb_smoke.f --top-module $(TB_TOP) -Mdir $(@D) -o Vtb $(abspath $(TB_MODEL_SRCS)) \
+	  -CFLAGS "-O2 -I$(abspath include) -I$(abspath dv/model)" -LDFLAGS "-lcrypto" \
+	  > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
+
+# $(call TB_COVERAGE_RUNS,output folder). A failing run leaves no data, so it
+# is reported and the merged figure is taken without it.
+define TB_COVERAGE_RUNS
+@mkdir -p $(1)
+@for test in $(TB_COVERAGE_TESTS); do \
+  if $(TB_BUILD)/coverage/Vtb +verilator+seed+1 $(VERILATOR_RUN_FLAGS) +LVE_TEST=$$test +SEED=1 \
+      +CYCLES=20000 +verilator+coverage+file+$(1)/$$test.dat > $(1)/$$test.log 2>&1; \
+  then echo "coverage run $$test: pass"; else echo "coverage run $$test: fail ($(1)/$$test.log)"; fi; \
+done
+endef
 
 # RUNS
 # $(call TB_RUN,build,test,seeds,plusargs). A run passes only if it exits 0
@@ -106,8 +136,24 @@ test-top-reset: $(call TB_DEPS,default)
 test-top-load: $(call TB_DEPS,default)
 	$(call TB_RUN,default,load,$(TB_SEEDS_load),+CYCLES=20000)
 
+test-top-hold_short: $(call TB_DEPS,default)
+	$(call TB_RUN,default,hold_short,$(TB_SEEDS_hold_short))
+
+test-top-commands: $(call TB_DEPS,default)
+	$(call TB_RUN,default,commands,$(TB_SEEDS_commands))
+
+test-top-throughput: $(call TB_DEPS,default)
+	$(call TB_RUN,default,throughput,$(TB_SEEDS_throughput))
+
+test-top-contract: $(call TB_DEPS,default)
+	$(call TB_RUN,default,contract,$(TB_SEEDS_contract))
+
+test-top-lost_mark: $(call TB_DEPS,default)
+	$(call TB_RUN,default,lost_mark,$(TB_SEEDS_lost_mark))
+
 test-top: test-model test-top-smoke test-top-random test-top-layout test-top-latency \
-	test-top-backpressure test-top-errors test-top-reset test-top-load
+	test-top-backpressure test-top-errors test-top-reset test-top-load test-top-hold_short \
+	test-top-commands test-top-throughput test-top-contract test-top-lost_mark
 
 # LONG RUNS, OUTSIDE CI
 load: $(call TB_DEPS,default)
