@@ -2,6 +2,7 @@ SHELL := bash
 
 include tools/tools.mk
 include dv/tests.mk
+include dv/murphi/models.mk
 include dv/tb/test.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
@@ -47,7 +48,7 @@ PASS_LINE := ^[0-9]+ passed, 0 failed$$
 
 .PHONY: ci lint test elab synth eq pnr model coverage formal mutants clean FORCE
 
-ci: lint elab test
+ci: lint elab formal mutants coverage test
 
 # LINT
 lint:
@@ -111,11 +112,11 @@ $(foreach test,$(TESTS),$(eval $(call test_rules,$(test))))
 
 # The top-level tests write their own result files, so they run first and
 # are counted with the unit tests.
-KNOWN_FAILS ?= tb/results/default-errors-sim-1 tb/results/default-errors-sim-2
+KNOWN_FAILS ?=
 
-test: $(TEST_RESULTS)
+test:
 	@rm -rf $(TB_BUILD)/results
-	@$(MAKE) --no-print-directory -k test-top || true
+	@$(MAKE) --no-print-directory -j4 -k $(TEST_RESULTS) test-top || true
 	@$(call TEST_SUMMARY,test,$(TEST_RESULTS) $$(ls $(TB_BUILD)/results/*.result))
 
 # ELABORATION
@@ -152,10 +153,13 @@ COVERAGE_DIR := $(BUILD)/coverage
 
 coverage:
 	@rm -rf $(COVERAGE_DIR); mkdir -p $(COVERAGE_DIR)
-	@set -e; for test in $(TESTS); do $(MAKE) --no-print-directory coverage-$$test; done
+	@$(MAKE) --no-print-directory -j4 $(addprefix coverage-,$(TESTS)) coverage-top
 	verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/*/*.dat
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/*/*.dat
 	@awk -v min=$(COVERAGE_MIN) -f dv/coverage.awk $(COVERAGE_DIR)/merged.info
+
+coverage-top: $(TB_BUILD)/coverage/Vtb
+	$(call TB_COVERAGE_RUNS,$(COVERAGE_DIR)/top)
 
 define coverage_rules
 coverage-$(1):
@@ -187,14 +191,25 @@ formal:
 	  sby -f -d $(BUILD)/formal/$$(basename $$job .sby) $$job || status=1; \
 	done; exit $$status
 
+# Every model runs as written, and again for each MODEL_VARIANTS entry
+# name:DEFINE,DEFINE that names it.
+MODEL_VARIANTS ?=
+
 model:
 	@[ -n "$(strip $(MODELS))" ] || { echo "model: no model is listed in MODELS"; exit 1; }
 	@mkdir -p $(BUILD)/model
 	@status=0; for model in $(MODELS); do \
 	  name=$$(basename $$model .m); \
-	  rumur --output $(BUILD)/model/$$name.c $$model \
-	  && $(CC) -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread \
-	  && timeout 300 $(BUILD)/model/$$name || status=1; \
+	  for variant in $$name: $(MODEL_VARIANTS); do \
+	    case $$variant in $$name:*) ;; *) continue ;; esac; \
+	    defines=$${variant#*:}; \
+	    out=$(BUILD)/model/$$name$$(echo $${defines:+-$$defines} | tr ',=A-Z' '-_a-z'); \
+	    echo "model $$name $$defines"; \
+	    cpp -P -x c $$(for define in $${defines//,/ }; do echo -D$$define; done) $$model > $$out.m \
+	    && rumur --output $$out.c $$out.m \
+	    && $(CC) -O2 -mcx16 -o $$out $$out.c -lpthread \
+	    && timeout 300 $$out || status=1; \
+	  done; \
 	done; exit $$status
 
 mutants:

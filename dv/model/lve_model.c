@@ -95,7 +95,7 @@ typedef struct {
   int cls;
   int length_rule;
   int skipping;
-  int overrun;   /* TLAST missing on the last beat, later beats dropped at intake */
+  int decision_cls;
   int beat;
   int beats;
   int last_keep;
@@ -107,7 +107,7 @@ typedef struct {
   uint8_t keystream[16];
   uint64_t sent;
   uint64_t dropped;
-  uint64_t overrun_bytes;
+  uint64_t intake_bytes;
 
   uint64_t frags[LVE_CLASSES];
   uint64_t bytes[LVE_CLASSES];
@@ -527,6 +527,7 @@ static void decide(port_t *port, int dir, uint64_t user) {
   if (dir == LVE_DIR_US && !engine_ready) {
     pd->action = ACT_DROP;
     pd->cls = LVE_CLASS_INIT;
+    pd->decision_cls = LVE_CLASS_INIT;
     return;
   }
 
@@ -633,6 +634,7 @@ static void decide(port_t *port, int dir, uint64_t user) {
   }
 
   pd->cls = cls;
+  pd->decision_cls = cls;
   if (cls == LVE_CLASS_NONE) {
     pd->desc = (pd->desc & DESC_KEY_CLEAR) | ((uint64_t)key_index << 49);
   } else if (dir == LVE_DIR_DS || (reg_policy & LVE_US_POLICY_DROP(cls))) {
@@ -672,7 +674,7 @@ static uint64_t transform(pd_t *pd, int dir, uint64_t data) {
 }
 
 static void finish(pd_t *pd) {
-  count(pd, LVE_CLASS_LENGTH, 0, pd->overrun_bytes);
+  count(pd, LVE_CLASS_LENGTH, 0, pd->intake_bytes);
   if (pd->action == ACT_DROP) {
     count(pd, pd->cls, 1, pd->dropped);
   } else {
@@ -713,8 +715,7 @@ int lve_model_beat(int port_index, int dir, uint64_t data, int keep, int last, u
     pd->skipping = 0;
     pd->sent = 0;
     pd->dropped = 0;
-    pd->overrun = 0;
-    pd->overrun_bytes = 0;
+    pd->intake_bytes = 0;
     pd->beats = (int)((length + 7) / 8);
     pd->last_keep = length ? (int)((1u << (length - 8 * (pd->beats - 1))) - 1) : 0;
     decide(port, dir, user);
@@ -722,19 +723,18 @@ int lve_model_beat(int port_index, int dir, uint64_t data, int keep, int last, u
   }
 
   if (pd->action == ACT_CRYPT) flags |= LVE_BEAT_CRYPT;
+  flags |= (pd->decision_cls & 0xF) << LVE_BEAT_DECISION_SHIFT;
   if (pd->action == ACT_DROP || pd->skipping) {
     /* The intake drops the beats after a length fault before the decision is known, so they
-       take no delay-line entry, and the bytes after a missing TLAST are counted as length. */
+       take no delay-line entry and their bytes are counted as length whatever the class. */
     if (pd->skipping) {
       flags |= LVE_BEAT_INTAKE;
-      if (pd->overrun) pd->overrun_bytes += (uint64_t)popcount8(keep);
-      else pd->dropped += (uint64_t)popcount8(keep);
+      pd->intake_bytes += (uint64_t)popcount8(keep);
     } else {
       pd->dropped += (uint64_t)popcount8(keep);
       if (pd->length_rule && !last) {
         int final_beat = pd->beat == pd->beats - 1;
         pd->skipping = final_beat || keep != 0xFF;
-        pd->overrun = final_beat;
       }
     }
     if (pd->action == ACT_DROP) flags |= LVE_BEAT_DROPPED;
@@ -760,7 +760,6 @@ int lve_model_beat(int port_index, int dir, uint64_t data, int keep, int last, u
       /* an earlier check already named the class of a flagged fragment */
       if (pd->cls == LVE_CLASS_NONE) pd->cls = LVE_CLASS_LENGTH;
       pd->skipping = !last;
-      pd->overrun = final_beat && !last;
       flags |= LVE_BEAT_CUT;
     }
     end_fragment = final_beat || fault;

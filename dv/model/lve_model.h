@@ -19,6 +19,8 @@ extern "C" {
 #define LVE_BEAT_CLASS_SHIFT  8
 #define LVE_BEAT_CLASS_MASK   (0xF << LVE_BEAT_CLASS_SHIFT)
 #define LVE_BEAT_INTAKE       (1 << 12)  /* dropped by the length rule, no delay-line entry */
+#define LVE_BEAT_DECISION_SHIFT 13       /* class from the fragment's decision, every beat */
+#define LVE_BEAT_DECISION_MASK  (0xF << LVE_BEAT_DECISION_SHIFT)
 
 /* CONFIGURATION AND STATE */
 void lve_model_init(int ports);

@@ -197,6 +197,48 @@ int main(void) {
           103, count);
   }
 
+  /* partial TKEEP before the last beat: later beats dropped at intake, counted as length */
+  {
+    uint64_t user, frags, bytes, length_frags, length_bytes, port_frags, port_bytes, none_bytes;
+    int keep, last;
+    lve_model_counter(0, 0, LVE_CLASS_LENGTH, &length_frags, &length_bytes);
+    lve_model_counter(0, 0, LVE_CLASS_PORT_ID, &port_frags, &port_bytes);
+    mark(0, 0, 11);
+    lve_model_beat(0, 0, 0, 0xFF, 0, desc(0x7777, 32, 0, 11), &out, &keep, &last, &user);
+    flags = lve_model_beat(0, 0, 0, 0x0F, 0, 0, &out, &keep, &last, &user);
+    check((flags & LVE_BEAT_DROPPED) && !(flags & LVE_BEAT_INTAKE), "dropped faulty beat queued",
+          LVE_BEAT_DROPPED, (uint64_t)flags);
+    flags = lve_model_beat(0, 0, 0, 0xFF, 0, 0, &out, &keep, &last, &user);
+    check((flags & LVE_BEAT_INTAKE) != 0, "beat after partial TKEEP at intake", LVE_BEAT_INTAKE,
+          (uint64_t)flags);
+    flags = lve_model_beat(0, 0, 0, 0xFF, 1, 0, &out, &keep, &last, &user);
+    check(flags_class(flags) == LVE_CLASS_PORT_ID, "dropped fragment keeps its class",
+          LVE_CLASS_PORT_ID, flags_class(flags));
+    lve_model_counter(0, 0, LVE_CLASS_PORT_ID, &frags, &bytes);
+    check(frags == port_frags + 1 && bytes == port_bytes + 12, "port ID bytes up to the fault",
+          port_bytes + 12, bytes);
+    lve_model_counter(0, 0, LVE_CLASS_LENGTH, &frags, &bytes);
+    check(frags == length_frags && bytes == length_bytes + 16, "intake bytes under length",
+          length_bytes + 16, bytes);
+
+    lve_model_counter(0, 0, LVE_CLASS_LENGTH, &length_frags, &length_bytes);
+    lve_model_counter(0, 0, LVE_CLASS_NONE, &frags, &none_bytes);
+    lve_model_beat(0, 0, 0, 0xFF, 0, desc(first, 32, 32, 11), &out, &keep, &last, &user);
+    flags = lve_model_beat(0, 0, 0, 0x0F, 0, 0, &out, &keep, &last, &user);
+    check((flags & LVE_BEAT_FRAGMENT_END) && flags_class(flags) == LVE_CLASS_LENGTH && last &&
+              ((user >> 56) & 0x1F) == (0x10 | LVE_CLASS_LENGTH),
+          "partial TKEEP ends the fragment", LVE_CLASS_LENGTH, flags_class(flags));
+    flags = lve_model_beat(0, 0, 0, 0xFF, 0, 0, &out, &keep, &last, &user);
+    check((flags & LVE_BEAT_INTAKE) && !(flags & LVE_BEAT_EMIT), "cut fragment beat at intake",
+          LVE_BEAT_INTAKE, (uint64_t)flags);
+    lve_model_beat(0, 0, 0, 0xFF, 1, 0, &out, &keep, &last, &user);
+    lve_model_counter(0, 0, LVE_CLASS_LENGTH, &frags, &bytes);
+    check(frags == length_frags + 1 && bytes == length_bytes + 16, "cut fragment under length",
+          length_bytes + 16, bytes);
+    lve_model_counter(0, 0, LVE_CLASS_NONE, &frags, &bytes);
+    check(bytes == none_bytes + 12, "bytes sent up to the fault", none_bytes + 12, bytes);
+  }
+
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0 || passed == 0;
 }

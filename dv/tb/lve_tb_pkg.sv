@@ -84,6 +84,7 @@ package lve_tb_pkg;
   localparam int BEAT_CUT = 1 << 6;
   localparam int BEAT_FRAGMENT_END = 1 << 7;
   localparam int BEAT_INTAKE = 1 << 12;
+  localparam int BEAT_DECISION_SHIFT = 13;
 
   localparam int unsigned BCAST_CONTEXT = 128;
   localparam int unsigned PD_COUNT = MAX_PD;
@@ -216,7 +217,16 @@ package lve_tb_pkg;
     bit              encrypt_provisioned;
     bit              probe;
     bit              late;  // already reported as missing at its cycle
+    longint unsigned leave;  // DS: cycle it leaves the output register of the delay model
   } expected_t;
+
+  typedef struct {
+    logic [63:0]     data;
+    logic [7:0]      keep;
+    bit              last;
+    logic [63:0]     user;
+    longint unsigned cycle;
+  } observed_t;
 
   typedef class lve_env;
 
@@ -662,12 +672,19 @@ package lve_tb_pkg;
     virtual lve_stream_if us_out;
     virtual lve_tb_ctl_if ctl;
 
-    expected_t            expected[PD_COUNT][$];
+    expected_t            expected[PD_COUNT][$];  // on DS, the delay line
+
+    // DS output path: read stage, output register, and the beats that left either side unmatched
+    bit                   read_full[PD_COUNT];
+    expected_t            read_item[PD_COUNT];
+    bit                   out_full[PD_COUNT];
+    expected_t            out_item[PD_COUNT];
+    expected_t            departed[PD_COUNT][$];
+    observed_t            seen[PD_COUNT][$];
     longint unsigned      input_bytes[PD_COUNT];
     longint unsigned      input_beats[PD_COUNT];
     longint unsigned      output_beats[PD_COUNT];
     longint unsigned      dropped_beats[PD_COUNT];
-    longint unsigned      last_handshake[PD_COUNT];
     bit                   held[PD_COUNT];
     logic [63:0]          held_data[PD_COUNT];
     logic [63:0]          held_user[PD_COUNT];
@@ -704,6 +721,8 @@ package lve_tb_pkg;
     longint unsigned      loose_passed[PD_COUNT];
     longint unsigned      loose_contract[PD_COUNT];
     longint unsigned      loose_bytes_out[PD_COUNT];
+    int                   loose_kept[PD_COUNT];  // class a cut fragment keeps from its decision
+    longint unsigned      loose_kept_bytes[PD_COUNT][16];
 
     function new(lve_env env);
       this.env = env;
@@ -716,7 +735,10 @@ package lve_tb_pkg;
         input_beats[pd] = 0;
         output_beats[pd] = 0;
         dropped_beats[pd] = 0;
-        last_handshake[pd] = 0;
+        read_full[pd] = 0;
+        out_full[pd] = 0;
+        departed[pd].delete();
+        seen[pd].delete();
         held[pd] = 0;
         in_beat[pd] = 0;
         out_equal_bytes[pd] = 0;
@@ -726,12 +748,19 @@ package lve_tb_pkg;
         loose_passed[pd] = 0;
         loose_contract[pd] = 0;
         loose_bytes_out[pd] = 0;
+        loose_kept[pd] = 0;
+        foreach (loose_kept_bytes[pd][cls]) loose_kept_bytes[pd][cls] = 0;
       end
+    endfunction
+
+    function int left(int pd);
+      return expected[pd].size() + int'(read_full[pd]) + int'(out_full[pd]) + departed[pd].size() +
+             seen[pd].size();
     endfunction
 
     function int pending();
       int total = 0;
-      for (int pd = 0; pd < PD_COUNT; pd++) total += expected[pd].size();
+      for (int pd = 0; pd < PD_COUNT; pd++) total += left(pd);
       return total;
     endfunction
 
@@ -881,7 +910,6 @@ package lve_tb_pkg;
                               logic [7:0] keep, bit last, logic [63:0] user,
                               longint unsigned cycle);
       int pd = 2 * port + dir;
-      bit handshake = valid && (dir == 1 || ready);
       longint unsigned eligible;
 
       if (pd == trace_pd && valid)
@@ -890,86 +918,140 @@ package lve_tb_pkg;
         take_loose(port, valid, data, keep, last, user, cycle);
         return;
       end
-
-      // a held DS beat must stay put
-      if (dir == 0 && held[pd]) begin
-        lve_log::check(valid && data == held_data[pd] && user == held_user[pd] &&
-                       keep == held_keep[pd] && last == held_last[pd],
-                       $sformatf("port %0d DS output held beat", port), "stable",
-                       valid ? "changed" : "dropped TVALID");
-      end
-      held[pd] = dir == 0 && valid && !ready;
-      held_data[pd] = data;
-      held_user[pd] = user;
-      held_keep[pd] = keep;
-      held_last[pd] = last;
-
-      // DS entries of dropped beats leave with no beat, one per cycle, without TREADY
-      if (dir == 0 && expected[pd].size() > 0 && !(expected[pd][0].flags & BEAT_EMIT)) begin
-        eligible = expected[pd][0].t + env.latency;
-        if (last_handshake[pd] + 1 > eligible) eligible = last_handshake[pd] + 1;
-        if (!handshake) begin
-          if (cycle >= eligible) begin
-            void'(expected[pd].pop_front());
-            last_handshake[pd] = cycle;
-          end
-          return;
-        end
-
-        // A beat came out while a dropped entry was due, so it is checked against the next beat.
-        while (expected[pd].size() > 0 && !(expected[pd][0].flags & BEAT_EMIT)) begin
-          eligible = expected[pd][0].t + env.latency;
-          if (last_handshake[pd] + 1 > eligible) eligible = last_handshake[pd] + 1;
-          last_handshake[pd] = eligible;
-          void'(expected[pd].pop_front());
-        end
+      if (dir == 0) begin
+        take_ds_output(port, valid, ready, data, keep, last, user, cycle);
+        return;
       end
 
       if (expected[pd].size() == 0) begin
-        if (handshake)
-          lve_log::fail($sformatf("port %0d %s output", port, dir ? "US" : "DS"), "no beat",
+        if (valid)
+          lve_log::fail($sformatf("port %0d US output", port), "no beat",
                         $sformatf("%016h/%02h/%0d/%016h", data, keep, last, user));
         return;
       end
 
       eligible = expected[pd][0].t + env.latency;
-      if (dir == 0 && last_handshake[pd] + 1 > eligible) eligible = last_handshake[pd] + 1;
-
-      if (handshake) begin
+      if (valid) begin
         expected_t item = expected[pd].pop_front();
-        if (!item.late && (cycle < eligible || (dir == 1 && cycle != eligible)))
-          lve_log::fail($sformatf("port %0d %s output cycle of beat in at %0d", port,
-                                  dir ? "US" : "DS", item.t), $sformatf("%0d", eligible),
-                        $sformatf("%0d", cycle));
-        if (eligible == item.t + env.latency) begin
-          longint unsigned latency = cycle - item.t;
-          if (cycle == eligible || dir == 1) begin
-            if (latency < latency_min) latency_min = latency;
-            if (latency > latency_max) latency_max = latency;
-            latency_beats++;
-          end else begin
-            held_beats++;
-          end
-        end else begin
-          held_beats++;
-        end
-        last_handshake[pd] = cycle;
+        longint unsigned latency = cycle - item.t;
+        if (!item.late && cycle != eligible)
+          lve_log::fail($sformatf("port %0d US output cycle of beat in at %0d", port, item.t),
+                        $sformatf("%0d", eligible), $sformatf("%0d", cycle));
+        if (latency < latency_min) latency_min = latency;
+        if (latency > latency_max) latency_max = latency;
+        latency_beats++;
         env.progress = cycle;
         compare(port, dir, item, data, keep, last, user, cycle);
-      end else if (cycle >= eligible && (dir == 1 || ready) && !expected[pd][0].late) begin
+      end else if (cycle >= eligible && !expected[pd][0].late) begin
         // Reported once; the beat stays at the head so that a late beat does not shift the rest.
         expected[pd][0].late = 1'b1;
         out_bad[pd] = 1'b1;
-        lve_log::fail($sformatf("port %0d %s output beat in at %0d", port, dir ? "US" : "DS",
-                                expected[pd][0].t),
+        lve_log::fail($sformatf("port %0d US output beat in at %0d", port, expected[pd][0].t),
                       $sformatf("%016h/%02h/%0d/%016h at %0d", expected[pd][0].data,
                                 expected[pd][0].keep, expected[pd][0].last, expected[pd][0].user,
                                 eligible), "no beat");
       end
     endfunction
 
+    // The delay line, read stage and output register are stepped on the sampled TREADY alone,
+    // and the design's beats are matched in order with the beats leaving the output register.
+    // Entries of dropped fragments also pass the read stage, which delays catching up.
+    function void take_ds_output(int port, bit valid, bit ready, logic [63:0] data,
+                                 logic [7:0] keep, bit last, logic [63:0] user,
+                                 longint unsigned cycle);
+      int pd = 2 * port;
+
+      // a held beat must stay put
+      if (held[pd]) begin
+        lve_log::check(valid && data == held_data[pd] && user == held_user[pd] &&
+                       keep == held_keep[pd] && last == held_last[pd],
+                       $sformatf("port %0d DS output held beat", port), "stable",
+                       valid ? "changed" : "dropped TVALID");
+      end
+      held[pd] = valid && !ready;
+      held_data[pd] = data;
+      held_user[pd] = user;
+      held_keep[pd] = keep;
+      held_last[pd] = last;
+
+      if (valid && ready) seen[pd].push_back('{data, keep, last, user, cycle});
+
+      // A design already ahead is reported once, at the cycle check of the beat it sent.
+      if (out_full[pd] && !valid && !out_item[pd].late && seen[pd].size() == 0) begin
+        out_item[pd].late = 1'b1;
+        out_bad[pd] = 1'b1;
+        lve_log::fail($sformatf("port %0d DS output beat in at %0d", port, out_item[pd].t),
+                      $sformatf("%016h/%02h/%0d/%016h presented", out_item[pd].data,
+                                out_item[pd].keep, out_item[pd].last, out_item[pd].user),
+                      "no TVALID");
+      end
+
+      // OUTPUT REGISTER
+      if (out_full[pd] && ready) begin
+        out_item[pd].leave = cycle;
+        departed[pd].push_back(out_item[pd]);
+        out_full[pd] = 1'b0;
+      end
+
+      // READ STAGE
+      if (read_full[pd]) begin
+        if (!(read_item[pd].flags & BEAT_EMIT)) begin
+          read_full[pd] = 1'b0;
+        end else if (!out_full[pd]) begin
+          out_item[pd] = read_item[pd];
+          out_full[pd] = 1'b1;
+          read_full[pd] = 1'b0;
+        end
+      end
+
+      // DELAY LINE
+      if (!read_full[pd] && expected[pd].size() > 0 &&
+          cycle >= expected[pd][0].t + env.latency - 2) begin
+        read_item[pd] = expected[pd].pop_front();
+        read_full[pd] = 1'b1;
+      end
+
+      // MATCH
+      while (departed[pd].size() > 0 && seen[pd].size() > 0) begin
+        expected_t item = departed[pd].pop_front();
+        observed_t beat = seen[pd].pop_front();
+        if (!item.late && beat.cycle != item.leave)
+          lve_log::fail($sformatf("port %0d DS output cycle of beat in at %0d", port, item.t),
+                        $sformatf("%0d", item.leave), $sformatf("%0d", beat.cycle));
+        if (item.leave == item.t + env.latency) begin
+          longint unsigned latency = beat.cycle - item.t;
+          if (latency < latency_min) latency_min = latency;
+          if (latency > latency_max) latency_max = latency;
+          latency_beats++;
+        end else begin
+          held_beats++;
+        end
+        env.progress = cycle;
+        compare(port, 0, item, beat.data, beat.keep, beat.last, beat.user, beat.cycle);
+      end
+
+      foreach (departed[pd][index]) begin
+        if (!departed[pd][index].late) begin
+          departed[pd][index].late = 1'b1;
+          out_bad[pd] = 1'b1;
+          lve_log::fail($sformatf("port %0d DS output beat in at %0d", port, departed[pd][index].t),
+                        $sformatf("%016h/%02h/%0d/%016h at %0d", departed[pd][index].data,
+                                  departed[pd][index].keep, departed[pd][index].last,
+                                  departed[pd][index].user, departed[pd][index].leave),
+                        "no beat");
+        end
+      end
+
+      if (seen[pd].size() > 0 && expected[pd].size() == 0 && !read_full[pd] && !out_full[pd]) begin
+        observed_t beat = seen[pd].pop_front();
+        lve_log::fail($sformatf("port %0d DS output at %0d", port, beat.cycle), "no beat",
+                      $sformatf("%016h/%02h/%0d/%016h", beat.data, beat.keep, beat.last, beat.user));
+      end
+    endfunction
+
     // US only. Each beat the model expects either leaves on time, or is replaced by a null
-    // terminator of class contract, or is missing together with the rest of its fragment.
+    // terminator, or is missing together with the rest of its fragment. A cut keeps the class
+    // the fragment has from its decision, and its unsent bytes are counted there.
     function void take_loose(int port, bit valid, logic [63:0] data, logic [7:0] keep, bit last,
                              logic [63:0] user, longint unsigned cycle);
       int pd = 2 * port + 1;
@@ -993,6 +1075,8 @@ package lve_tb_pkg;
                          "no beat");
           loose_state[pd] = 1;
           loose_contract[pd]++;
+        end else if (loose_state[pd] == 2 && loose_kept[pd] != 0) begin
+          loose_kept_bytes[pd][loose_kept[pd]] += popcount8(item.keep);
         end
         return;
       end
@@ -1002,13 +1086,16 @@ package lve_tb_pkg;
                       $sformatf("%016h/%02h/%0d/%016h", data, keep, last, user));
       end else if (keep == 0 && last && !(item.flags & BEAT_MARK)) begin
         logic [63:0] terminator = item.user;
-        terminator[60:56] = {1'b1, 4'(lve_reg("CLASS_CONTRACT"))};
+        int decided = (item.flags >> BEAT_DECISION_SHIFT) & 15;
+        terminator[60:56] = {1'b1, 4'(decided != 0 ? decided : lve_reg("CLASS_CONTRACT"))};
         lve_log::check(item.beat != 0 && data == 0 && user == terminator,
                        {where, " null terminator"},
                        $sformatf("%016h/00/1/%016h, not at a packet start", 64'h0, terminator),
                        $sformatf("%016h/%02h/%0d/%016h, beat %0d", data, keep, last, user, item.beat));
         loose_state[pd] = 2;
-        loose_contract[pd]++;
+        loose_kept[pd] = decided;
+        if (decided != 0) loose_kept_bytes[pd][decided] += popcount8(item.keep);
+        else loose_contract[pd]++;
       end else begin
         compare(port, 1, item, data, keep, last, user, cycle);
         loose_bytes_out[pd] += popcount8(keep);
@@ -1361,9 +1448,9 @@ package lve_tb_pkg;
       end
       repeat (latency + 16) @(posedge ctl.clk);
       for (int pd = 0; pd < 2 * ports; pd++)
-        lve_log::check(scoreboard.expected[pd].size() == 0,
+        lve_log::check(scoreboard.left(pd) == 0,
                        $sformatf("pd %0d drained", pd), "no beat left",
-                       $sformatf("%0d beats left", scoreboard.expected[pd].size()));
+                       $sformatf("%0d beats left", scoreboard.left(pd)));
       for (int port = 0; port < ports; port++) sinks[port].running = 1'b0;
       traffic_on = 1'b0;
       repeat (2) @(posedge ctl.clk);
@@ -1427,7 +1514,7 @@ package lve_tb_pkg;
       for (int cls = 1; cls < lve_reg("CLASSES"); cls++) begin
         longint unsigned frags, bytes;
         lve_model_counter(port, dir, cls, frags, bytes);
-        if (cls != contract) other_bytes += bytes;
+        if (cls != contract) other_bytes += bytes + scoreboard.loose_kept_bytes[pd][cls];
       end
       for (int cls = 0; cls < lve_reg("CLASSES"); cls++) begin
         longint unsigned frags, bytes, want_frags, want_bytes;
@@ -1439,6 +1526,8 @@ package lve_tb_pkg;
         end else if (cls == contract) begin
           want_frags = scoreboard.loose_contract[pd];
           want_bytes = scoreboard.input_bytes[pd] - scoreboard.loose_bytes_out[pd] - other_bytes;
+        end else begin
+          want_bytes += scoreboard.loose_kept_bytes[pd][cls];
         end
         lve_log::check_value($sformatf("port %0d dir %0d class %0d fragments", port, dir, cls),
                              want_frags, frags);
