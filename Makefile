@@ -65,15 +65,16 @@ lint:
 # A failing run named in KNOWN_FAILS is reported as a known issue and does
 # not fail the target. The README lists every such run with its reason.
 TEST_SUMMARY = passed=0; failed=0; for result in $(2); do \
-	  name=$${result#$(BUILD)/}; name=$${name%.result}; \
+	  name=$${result\#$(BUILD)/}; name=$${name%.result}; \
 	  if [ "$$(cat $$result)" = pass ]; then passed=$$((passed + 1)); \
 	  elif [[ " $(KNOWN_FAILS) " == *" $$name "* ]]; then echo "known issue, still failing: $$name"; \
 	  else failed=$$((failed + 1)); echo "failed: $$name"; fi; \
 	done; \
 	echo "$(1): $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
-# Every test runs at each of its seeds in the simulator and in Verilator. A
-# run passes only if it exits 0 and prints a line of passes with no failure.
+# Every test runs at each of its seeds in the simulator and, unless it sets
+# NAME_SIM_ONLY, in Verilator. A run passes only if it exits 0 and prints a
+# line of passes with no failure. NAME_PLUSARGS go to both.
 define test_rules
 $(BUILD)/test/$(1)/dpi.so: $$($(1)_DPI_SRCS)
 	@mkdir -p $$(@D)
@@ -90,18 +91,19 @@ $(BUILD)/test/$(1)/verilator/V$(1): FORCE
 
 $(foreach seed,$($(1)_SEEDS),$(BUILD)/test/$(1)/sim-$(seed).result): $(BUILD)/test/$(1)/sim-%.result: FORCE $(if $($(1)_DPI_SRCS),$(BUILD)/test/$(1)/dpi.so)
 	@mkdir -p $$(@D)
-	@if $$(call SIM,$$($(1)_FILES),$$($(1)_TOP),$$*,$(if $($(1)_DPI_SRCS),$(BUILD)/test/$(1)/dpi.so)) \
+	@if $$(call SIM,$$($(1)_FILES),$$($(1)_TOP),$$*,$(if $($(1)_DPI_SRCS),$(BUILD)/test/$(1)/dpi.so),$$($(1)_PLUSARGS)) \
 	    > $$(@D)/sim-$$*.log 2>&1 && grep -Eq '$$(PASS_LINE)' $$(@D)/sim-$$*.log; \
 	  then echo pass > $$@; else echo fail > $$@; fi
 	@echo "$(1) simulator seed $$*: $$$$(cat $$@)"
 
 $(foreach seed,$($(1)_SEEDS),$(BUILD)/test/$(1)/verilator-$(seed).result): $(BUILD)/test/$(1)/verilator-%.result: $(BUILD)/test/$(1)/verilator/V$(1) FORCE
-	@if [ -x $$< ] && $$< +verilator+seed+$$* $$(VERILATOR_RUN_FLAGS) > $$(@D)/verilator-$$*.log 2>&1 \
+	@if [ -x $$< ] && $$< +verilator+seed+$$* $$(VERILATOR_RUN_FLAGS) $$($(1)_PLUSARGS) > $$(@D)/verilator-$$*.log 2>&1 \
 	    && grep -Eq '$$(PASS_LINE)' $$(@D)/verilator-$$*.log; \
 	  then echo pass > $$@; else echo fail > $$@; fi
 	@echo "$(1) Verilator seed $$*: $$$$(cat $$@)"
 
-$(1)_RESULTS := $(foreach seed,$($(1)_SEEDS),$(BUILD)/test/$(1)/sim-$(seed).result $(BUILD)/test/$(1)/verilator-$(seed).result)
+$(1)_RESULTS := $(foreach seed,$($(1)_SEEDS),$(BUILD)/test/$(1)/sim-$(seed).result \
+	$(if $($(1)_SIM_ONLY),,$(BUILD)/test/$(1)/verilator-$(seed).result))
 TEST_RESULTS += $$($(1)_RESULTS)
 
 .PHONY: test-$(1)

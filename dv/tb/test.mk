@@ -61,6 +61,30 @@ $(TB_BUILD)/verilator-%/Vtb: $(TB_SOURCES) $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
 	  -CFLAGS "-O2 -I$(abspath include) -I$(abspath dv/model)" -LDFLAGS "-lcrypto" \
 	  > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
 
+# MUTANT TEST
+# The random test on the smoke build, in the generic form of dv/tests.mk, so
+# that the mutant runner can point it at a copy of the RTL. Verilator runs
+# the same testbench in the coverage build.
+TESTS += top_smoke
+top_smoke_FILES := dv/tb/tb_smoke.f
+top_smoke_TOP := lve_tb_top
+top_smoke_SEEDS := 1
+top_smoke_DPI_SRCS := $(TB_MODEL_SRCS)
+top_smoke_DPI_CFLAGS := -Iinclude -Idv/model
+top_smoke_DPI_LIBS := -lcrypto
+top_smoke_PLUSARGS := +LVE_TEST=random +SEED=1
+top_smoke_SIM_ONLY := yes
+
+TESTS += top_smoke_errors
+top_smoke_errors_FILES := dv/tb/tb_smoke.f
+top_smoke_errors_TOP := lve_tb_top
+top_smoke_errors_SEEDS := 1
+top_smoke_errors_DPI_SRCS := $(TB_MODEL_SRCS)
+top_smoke_errors_DPI_CFLAGS := -Iinclude -Idv/model
+top_smoke_errors_DPI_LIBS := -lcrypto
+top_smoke_errors_PLUSARGS := +LVE_TEST=errors +SEED=1
+top_smoke_errors_SIM_ONLY := yes
+
 # COVERAGE BUILD
 # The smoke build holds one instance of every unit, so its runs reach every
 # line of the RTL at a fraction of the default build's compile time.
