@@ -369,6 +369,9 @@ package lve_tb_pkg;
     bit                   mark_fault;  // this frame's mark was lost or corrupted
     bit                   mark_lost;
     int                   mark_gap;    // idle cycles before every mark
+    bit                   back_to_back;  // with PACE_LINE, frames and bursts fill every line word
+    int                   burst_min = 8;  // fragments per burst in a back-to-back frame
+    int                   burst_max = 32;
 
     localparam longint unsigned LINE_WORD = 34112;  // 533 MHz over 156.25 M words per second
 
@@ -398,6 +401,14 @@ package lve_tb_pkg;
       slot_time += LINE_WORD;
     endtask
 
+    // A header word takes its slot without a beat. Back-to-back marks are driven inside
+    // this slot, so the time line is kept unless it is behind by more than a few cycles.
+    function void pass_slot();
+      longint unsigned now_scaled = lve_log::now() * 10000;
+      if (slot_time + 4 * 10000 < now_scaled) slot_time = now_scaled;
+      slot_time += LINE_WORD;
+    endfunction
+
     // Returns once the beat has been taken, or when a reset has cut the packet.
     task drive_beat(lve_packet packet, int beat);
       vif.tvalid[port] <= 1'b1;
@@ -414,10 +425,13 @@ package lve_tb_pkg;
       if (epoch != env.epoch) return;
       while ((env.gate[port] || !env.live) && epoch == env.epoch) @(posedge vif.clk);
       if (packet.mark) repeat (mark_gap) @(posedge vif.clk);
-      if (pace == PACE_LINE && !packet.mark) next_slot();
+      if (pace == PACE_LINE && !packet.mark) begin
+        if (back_to_back) pass_slot();
+        else next_slot();
+      end
       for (int beat = 0; beat < packet.data.size() && epoch == env.epoch; beat++) begin
         if (pace == PACE_LINE) begin
-          next_slot();
+          if (!(back_to_back && packet.mark)) next_slot();
         end else if (beat > 0 && $urandom_range(99) < idle_percent) begin
           repeat ($urandom_range(3, 1)) @(posedge vif.clk);
         end
@@ -634,6 +648,39 @@ package lve_tb_pkg;
       end
     endtask
 
+    // Bursts back to back from offset 0 to the frame length. A fragment spans its header word
+    // and payload words in the frame, so its descriptor offset is one word past its slot.
+    task line_frame(longint unsigned count);
+      int frame_length = env.frame_length[dir];
+      int offset = 0;
+      while (running && epoch == env.epoch && offset + 16 <= frame_length) begin
+        int onu = env.pick_onu(port);
+        int lengths[$];
+        int window = 0;
+        repeat ($urandom_range(burst_max, burst_min)) begin
+          int length = pick_length(frame_length - offset - window - 8);
+          if (length < 1) break;
+          lengths.push_back(length);
+          window += 8 + 8 * ((length + 7) / 8);
+        end
+        if (dir == 1) begin
+          lve_burst_mark_t burst = '0;
+          burst.kind = MARK_BURST;
+          burst.offset = 18'(offset);
+          burst.length = 18'(window);
+          burst.onu = 7'(onu);
+          send(make_mark(burst));
+        end
+        foreach (lengths[index]) begin
+          int port_id = dir == 1 ? env.pick_pid(port, onu, clear_percent, 0) :
+                                   env.pick_pid(port, -1, clear_percent, bcast_percent);
+          int key_index = dir == 1 && env.pid_encrypt(port, port_id) ? us_key_index(onu, count) : 0;
+          fragment(port_id, offset + 8, lengths[index], count, key_index);
+          offset += 8 + 8 * ((lengths[index] + 7) / 8);
+        end
+      end
+    endtask
+
     task run();
       running = 1'b1;
       busy = 1'b1;
@@ -644,7 +691,7 @@ package lve_tb_pkg;
       while (running && epoch == env.epoch) begin
         longint unsigned count = frame_count;
         longint unsigned frame_end;
-        wait_cycle(next_frame);
+        if (!back_to_back || pace != PACE_LINE) wait_cycle(next_frame);
         while (hold && running && epoch == env.epoch) @(posedge vif.clk);
         if (!running || epoch != env.epoch) break;
         next_frame = lve_log::now() + env.frame_cycles;
@@ -655,7 +702,8 @@ package lve_tb_pkg;
         end
         frame_count = count + 1;
         frame_start(count);
-        if (dir == 0) ds_frame(count, frame_end);
+        if (back_to_back && pace == PACE_LINE) line_frame(count);
+        else if (dir == 0) ds_frame(count, frame_end);
         else us_frame(count, frame_end);
       end
       clear_bus();
@@ -724,6 +772,20 @@ package lve_tb_pkg;
     int                   loose_kept[PD_COUNT];  // class a cut fragment keeps from its decision
     longint unsigned      loose_kept_bytes[PD_COUNT][16];
 
+    // LINE METER
+    // While metering is set, input beats are counted from each port-direction's second frame
+    // mark on, so that the unconfirmed first frame is left out.
+    bit                   metering;
+    int                   frame_marks_in[PD_COUNT];
+    longint unsigned      meter_from[PD_COUNT];   // cycle of the second frame mark
+    longint unsigned      meter_beats[PD_COUNT];
+    longint unsigned      meter_fragments[PD_COUNT];
+    longint unsigned      meter_crypt[PD_COUNT];  // beats the model encrypts or decrypts
+    longint unsigned      meter_marks[PD_COUNT];
+    longint unsigned      dropped_by_class[PD_COUNT][16];
+    longint unsigned      ready_low[MAX_PORTS];   // DS input TREADY low
+    longint unsigned      ready_stalls[MAX_PORTS];  // DS input TVALID with TREADY low
+
     function new(lve_env env);
       this.env = env;
     endfunction
@@ -750,6 +812,17 @@ package lve_tb_pkg;
         loose_bytes_out[pd] = 0;
         loose_kept[pd] = 0;
         foreach (loose_kept_bytes[pd][cls]) loose_kept_bytes[pd][cls] = 0;
+        frame_marks_in[pd] = 0;
+        meter_from[pd] = 0;
+        meter_beats[pd] = 0;
+        meter_fragments[pd] = 0;
+        meter_crypt[pd] = 0;
+        meter_marks[pd] = 0;
+        foreach (dropped_by_class[pd][cls]) dropped_by_class[pd][cls] = 0;
+      end
+      for (int port = 0; port < MAX_PORTS; port++) begin
+        ready_low[port] = 0;
+        ready_stalls[port] = 0;
       end
     endfunction
 
@@ -825,7 +898,27 @@ package lve_tb_pkg;
         item.probe = in_probe[pd];
         expected[pd].push_back(item);
       end
-      if (!(flags & BEAT_EMIT)) dropped_beats[pd]++;
+      if (!(flags & BEAT_EMIT)) begin
+        int cls = flags & BEAT_INTAKE ? lve_reg("CLASS_LENGTH") :
+                                        (flags >> BEAT_DECISION_SHIFT) & 15;
+        dropped_beats[pd]++;
+        dropped_by_class[pd][cls]++;
+      end
+
+      // LINE METER
+      if ((flags & BEAT_MARK) && !user[63]) begin
+        frame_marks_in[pd]++;
+        if (frame_marks_in[pd] == 2) meter_from[pd] = cycle;
+      end
+      if (metering && frame_marks_in[pd] >= 2) begin
+        if (flags & BEAT_MARK) begin
+          meter_marks[pd]++;
+        end else begin
+          meter_beats[pd]++;
+          if (flags & BEAT_START) meter_fragments[pd]++;
+          if (flags & BEAT_CRYPT) meter_crypt[pd]++;
+        end
+      end
 
       // Fragments of a frame whose mark was lost fail check 2 or 3.
       if ((flags & BEAT_END) && in_lost[pd]) begin
@@ -1119,6 +1212,11 @@ package lve_tb_pkg;
           continue;
         end
         for (int port = 0; port < env.ports; port++) begin
+          if (metering && !ds_in.tready[port]) begin
+            ready_low[port]++;
+            if (ds_in.tvalid[port]) ready_stalls[port]++;
+          end
+
           // US ahead of DS, the order of the port merge
           if (us_in.tvalid[port])
             take_input(port, 1, us_in.tdata[port], us_in.tkeep[port], us_in.tlast[port],

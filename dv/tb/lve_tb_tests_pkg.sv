@@ -517,33 +517,73 @@ package lve_tb_tests_pkg;
 
   // LOAD
   class lve_test_load extends lve_test;
+    longint unsigned snap_cycles[2];
+    longint unsigned snap_blocks[2][MAX_PIPELINES];
+    longint unsigned stop_cycle;
+
     function new(lve_env env);
       super.new(env);
       cycles = 20000;
       cycle_limit = 64'd4_000_000;
     endfunction
 
+    task snapshot(int index);
+      lock();
+      env.apb.write(reg_addr("SNAP"), 1);
+      env.apb.read_wide(reg_addr("SNAP_CYCLES_LO"), reg_addr("SNAP_CYCLES_HI"), snap_cycles[index]);
+      for (int pipeline = 0; pipeline < MAX_PIPELINES; pipeline++)
+        env.apb.read_wide(lve_reg_pipe_lo(pipeline), lve_reg_pipe_hi(pipeline),
+                          snap_blocks[index][pipeline]);
+      unlock();
+    endtask
+
+    // The first snapshot waits until every port-direction is past its first frame.
+    task snapshot_after_first_frames();
+      bit waiting;
+      do begin
+        wait_cycles(16);
+        waiting = 1'b0;
+        for (int pd = 0; pd < 2 * env.ports; pd++)
+          waiting |= env.scoreboard.frame_marks_in[pd] < 2;
+      end while (waiting && env.scoreboard.metering);
+      snapshot(0);
+    endtask
+
     virtual task body();
-      longint unsigned snap_cycles, blocks, total_blocks, deadline;
-      env.frame_cycles = 2000;
-      env.frame_length = '{8192, 8192};
+      env.frame_length = '{12288, 12288};
       bring_up(0);
       set_framers(PACE_LINE, 16, 16, 0, 0);
+      for (int pd = 0; pd < 2 * env.ports; pd++) env.framers[pd].back_to_back = 1'b1;
       set_sinks(SINK_READY, 100);
+      env.scoreboard.metering = 1'b1;
       env.start_traffic();
+      fork
+        snapshot_after_first_frames();
+      join_none
       wait_cycles(cycles);
+      env.scoreboard.metering = 1'b0;
+      stop_cycle = lve_log::now();
+      snapshot(1);
       finish();
+      report_pipelines();
+      report_line();
+    endtask
 
+    task report_pipelines();
+      longint unsigned end_cycles, blocks, deadline, total_blocks = 0;
+      longint unsigned window = snap_cycles[1] - snap_cycles[0];
       env.apb.write(reg_addr("SNAP"), 1);
-      env.apb.read_wide(reg_addr("SNAP_CYCLES_LO"), reg_addr("SNAP_CYCLES_HI"), snap_cycles);
-      total_blocks = 0;
+      env.apb.read_wide(reg_addr("SNAP_CYCLES_LO"), reg_addr("SNAP_CYCLES_HI"), end_cycles);
       for (int pipeline = 0; pipeline < MAX_PIPELINES; pipeline++) begin
         env.apb.read_wide(lve_reg_pipe_lo(pipeline), lve_reg_pipe_hi(pipeline), blocks);
         if (pipeline >= env.pipelines) begin
           lve_log::check_value($sformatf("PIPE %0d of an absent pipeline", pipeline), 0, blocks);
         end else begin
+          longint unsigned loaded = snap_blocks[1][pipeline] - snap_blocks[0][pipeline];
           lve_log::note($sformatf("pipeline %0d: %0d blocks in %0d cycles, occupancy %0d%%",
-                                  pipeline, blocks, snap_cycles, 100 * blocks / snap_cycles));
+                                  pipeline, blocks, end_cycles, 100 * blocks / end_cycles));
+          lve_log::note($sformatf("pipeline %0d under load: %0d blocks in %0d cycles, occupancy %0.1f%%",
+                                  pipeline, loaded, window, window ? 100.0 * loaded / window : 0.0));
         end
         total_blocks += blocks;
       end
@@ -551,14 +591,59 @@ package lve_tb_tests_pkg;
                      $sformatf("at least %0d", lve_model_blocks()), $sformatf("%0d", total_blocks));
       lve_log::note($sformatf("%0d blocks issued, %0d needed by the traffic", total_blocks,
                               lve_model_blocks()));
-
       class_total(lve_reg("CLASS_DEADLINE"), deadline);
       lve_log::check_value("deadline misses", 0, deadline);
-      for (int port = 0; port < env.ports; port++) begin
-        int pd = 2 * port + 1;
-        lve_log::check_value($sformatf("port %0d US beats out and dropped", port),
-                             env.scoreboard.input_beats[pd],
-                             env.scoreboard.output_beats[pd] + env.scoreboard.dropped_beats[pd]);
+    endtask
+
+    // The offered rate counts one line word per beat and one per fragment header, from the
+    // second frame mark to the end of the run.
+    task report_line();
+      int deadline = lve_reg("CLASS_DEADLINE");
+      int contract = lve_reg("CLASS_CONTRACT");
+      for (int pd = 0; pd < 2 * env.ports; pd++) begin
+        int port = pd / 2;
+        int dir = pd % 2;
+        string name = $sformatf("port %0d %s", port, dir ? "US" : "DS");
+        longint unsigned window = stop_cycle - env.scoreboard.meter_from[pd];
+        longint unsigned beats = env.scoreboard.meter_beats[pd];
+        longint unsigned words = beats + env.scoreboard.meter_fragments[pd];
+        real rate = window ? 100.0 * words * lve_framer::LINE_WORD / (10000.0 * window) : 0.0;
+        longint unsigned bytes, deadline_frags, contract_frags;
+        string drops = "";
+
+        for (int cls = 1; cls < 16; cls++)
+          if (env.scoreboard.dropped_by_class[pd][cls] != 0)
+            drops = {drops, $sformatf(" %0d in class %0d", env.scoreboard.dropped_by_class[pd][cls], cls)};
+        lve_log::note($sformatf("%s: %0d beats offered in %0d cycles, %0.1f%% of line rate",
+                                name, beats, window, rate));
+        lve_log::note($sformatf("%s: %0d fragments, %0d beats encrypted, %0d marks", name,
+                                env.scoreboard.meter_fragments[pd], env.scoreboard.meter_crypt[pd],
+                                env.scoreboard.meter_marks[pd]));
+        lve_log::note($sformatf("%s: %0d beats in, %0d out, %0d dropped%s", name,
+                                env.scoreboard.input_beats[pd], env.scoreboard.output_beats[pd],
+                                env.scoreboard.dropped_beats[pd], drops));
+
+        env.read_counter(port, dir, deadline, deadline_frags, bytes);
+        lve_log::check_value($sformatf("%s deadline fragments", name), 0, deadline_frags);
+        lve_log::check_value($sformatf("%s deadline bytes", name), 0, bytes);
+        lve_log::check(env.scoreboard.meter_crypt[pd] == beats,
+                       $sformatf("%s beats encrypted after the first frame", name),
+                       $sformatf("%0d", beats), $sformatf("%0d", env.scoreboard.meter_crypt[pd]));
+
+        if (dir == 1) begin
+          env.read_counter(port, dir, contract, contract_frags, bytes);
+          lve_log::check_value($sformatf("%s contract fragments", name), 0, contract_frags);
+          lve_log::check_value($sformatf("%s beats out and dropped", name),
+                               env.scoreboard.input_beats[pd],
+                               env.scoreboard.output_beats[pd] + env.scoreboard.dropped_beats[pd]);
+          lve_log::check(env.scoreboard.meter_from[pd] != 0 &&
+                         100 * words * lve_framer::LINE_WORD >= 95 * 10000 * window,
+                         $sformatf("%s offered rate after the first frame", name),
+                         "at least 95% of line rate", $sformatf("%0.1f%%", rate));
+        end else begin
+          lve_log::note($sformatf("%s: TREADY low in %0d cycles, %0d of them with TVALID", name,
+                                  env.scoreboard.ready_low[port], env.scoreboard.ready_stalls[port]));
+        end
       end
     endtask
   endclass
