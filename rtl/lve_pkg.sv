@@ -40,43 +40,15 @@ package lve_pkg;
       ds_backlog: 48
   };
 
-  localparam lve_cfg_t LVE_CFG_LAYOUT = '{
-      ports: 2,
-      pipelines: 2,
-      onus: 128,
-      cls_rows: 256,
-      stash: 8,
-      latency: 48,
-      ds_fifo_depth: 64,
-      us_fifo_depth: 24,
-      ds_ring_depth: 32,
-      us_ring_depth: 16,
-      ds_records: 64,
-      us_records: 16,
-      ds_decisions: 16,
-      us_decisions: 16,
-      op_queue_depth: 4,
-      ds_backlog: 48
-  };
+  // Builds of another size keep every other field of the default.
+  function automatic lve_cfg_t cfg_sized(int unsigned ports, int unsigned pipelines);
+    cfg_sized = LVE_CFG_DEFAULT;
+    cfg_sized.ports = ports;
+    cfg_sized.pipelines = pipelines;
+  endfunction
 
-  localparam lve_cfg_t LVE_CFG_SMOKE = '{
-      ports: 1,
-      pipelines: 1,
-      onus: 128,
-      cls_rows: 256,
-      stash: 8,
-      latency: 48,
-      ds_fifo_depth: 64,
-      us_fifo_depth: 24,
-      ds_ring_depth: 32,
-      us_ring_depth: 16,
-      ds_records: 64,
-      us_records: 16,
-      ds_decisions: 16,
-      us_decisions: 16,
-      op_queue_depth: 4,
-      ds_backlog: 48
-  };
+  localparam lve_cfg_t LVE_CFG_LAYOUT = cfg_sized(2, 2);
+  localparam lve_cfg_t LVE_CFG_SMOKE = cfg_sized(1, 1);
 
   // FIXED WIDTHS
   // Struct fields are sized for the largest build; a configuration only
