@@ -193,8 +193,8 @@ formal:
 	  sby -f -d $(BUILD)/formal/$$(basename $$job .sby) $$job || status=1; \
 	done; exit $$status
 
-# Every model runs as written, and again for each MODEL_VARIANTS entry
-# name:DEFINE,DEFINE that names it.
+# A model runs once for each MODEL_VARIANTS entry name:DEFINE,DEFINE that
+# names it, or as written when none does.
 MODEL_VARIANTS ?=
 
 model:
@@ -202,8 +202,9 @@ model:
 	@mkdir -p $(BUILD)/model
 	@status=0; for model in $(MODELS); do \
 	  name=$$(basename $$model .m); \
-	  for variant in $$name: $(MODEL_VARIANTS); do \
-	    case $$variant in $$name:*) ;; *) continue ;; esac; \
+	  variants=$$(for variant in $(MODEL_VARIANTS); do \
+	    case $$variant in $$name:*) echo $$variant ;; esac; done); \
+	  for variant in $${variants:-$$name:}; do \
 	    defines=$${variant#*:}; \
 	    out=$(BUILD)/model/$$name$$(echo $${defines:+-$$defines} | tr ',=A-Z' '-_a-z'); \
 	    echo "model $$name $$defines"; \

@@ -173,3 +173,85 @@ stat_valid_o        out   ``lve_stat_ev_t``, one per fragment outcome
 datapath. The top level owns the cycle stamp, the reset synchronizer, the
 routing of pipeline results to the combine units by tag, and the self-test
 multiplexer in front of the pipelines.
+
+Protocol models
+---------------
+
+Two Murphi models are run by ``make model``, outside CI. Each file goes
+through the C preprocessor first, and a model with variants in
+``dv/murphi/models.mk`` runs once per variant.
+
+``lve_protocol.m`` checks the rules of one context with no pipeline. A DS
+fragment, a US fragment, a frame mark, a key load, an announcement and a
+zeroize each act atomically, and frame marks carry any count, so corrupted
+marks and restarts are included. It checks that no counter block is used
+twice under one key (keys are named by slot and a generation bit, so loads
+never run out), that DS never uses a retired key, that a US fragment uses the
+old slot only inside the grace window, and, in the liveness variant, that a
+new key can always be loaded again without a zeroize. The liveness check
+found the half-taken switch of review row S1 when the lazy take is removed.
+
+==================================  ====================================  ===========  ======
+variant                             size                                  states       time
+==================================  ====================================  ===========  ======
+no US traffic, no zeroize,          frame counts 0 to 3, switch frames    1.3 million  2 min
+liveness                            0 and 1
+US traffic, no zeroize              frame counts 0 to 2                   0.8 million  10 s
+zeroize, no US traffic              frame counts 0 to 2                   2.6 million  25 s
+==================================  ====================================  ===========  ======
+
+All variants use two slots, one block index per frame and a grace of one
+frame. The model leaves out the classifier, the error classes of the intake,
+the skip-candidate confirmation by fcnt_low and every timing question. US
+traffic and zeroize together, or liveness with either, run past five minutes.
+
+``lve_pipeline.m`` runs ``lve_port_ctrl`` cycle by cycle: the two op lanes and
+the command input, the merge with its command age and key-load bubble, the
+classifier answer at stage 3 with the bubble after a row write, the context
+RAM of the switch scheduler, the key valid and fresh bits, the key RAM and the
+two reuse guards, each with its pending and last write registers and
+read-before-write RAMs, and the zeroize sweep. A reference holds the
+protocol rules and is applied to every op and command in merge order as it
+leaves the decide stage, which gives the same results as applying them at the
+merge. We check that:
+
+* every decision (action, class, key index and key) and every command result
+  equals the reference;
+* no DS fragment leaves in clear that the rules encrypt, and none is encrypted
+  with no key, a retired key or another slot's key;
+* no counter block is used twice under one key;
+* a US fragment uses the old slot only inside the grace window;
+* a key read never meets a key write, an aged command is taken at once, and
+  a command in flight is always in the pipeline or its sweep.
+
+=====================  =================================  ==============  ======
+run                    size                               states          time
+=====================  =================================  ==============  ======
+plain                  3 requests in flight, no           5.0 million     2 min
+                       classifier commands or zeroize
+IN_FLIGHT=2,           2 requests in flight, classifier   5.7 million     2 min
+CLS_COMMANDS, ZEROIZE  insert, delete and modify, zeroize
+=====================  =================================  ==============  ======
+
+Both runs use one ONU with one port ID, two slots, frame counts 0 and 1 (only
+1 is confirmed), a grace of one frame, one-block fragments at block index 0
+and lanes of depth one. Times are with eight threads on a loaded machine.
+
+The pipeline model leaves out:
+
+* the broadcast context and a second ONU, so the forwarding compares between
+  contexts are not exercised (``PORT_IDS=2`` adds them);
+* frame counts that go down after a switch (``FRAMES=2``), which a hazard
+  needs that loses a take written back one cycle before the other direction
+  reads the context. Such a run finds that fault in under two minutes, but the
+  full two-frame space does not finish within five;
+* more than three requests at once, so the command age of 8 cycles is never
+  reached, and a queue depth above one;
+* the classifier rows, ways and stash, which are replaced by one entry per
+  port ID with its update at stage 2 (the classifier bench covers its
+  forwarding);
+* the reset sweep, key index 0 and 3 on US, burst owners other than the
+  fragment's own ONU, intake errors other than an unconfirmed frame, and
+  fragments confirmed by the first fragment of a skipped frame;
+* the US drop policy (flagging only) and the decision and response output
+  registers.
