@@ -17,3 +17,5 @@ include dv/unit/port_ctrl/test.mk
 include dv/unit/intake/test.mk
 include dv/unit/ks_sched/test.mk
 include dv/unit/combine/test.mk
+include dv/unit/selftest/test.mk
+include dv/unit/err_stats/test.mk

@@ -1048,6 +1048,61 @@ module tb_lve_port_ctrl;
     us_full_rate = 0;
   endtask
 
+  // Pop cycles show how far apart two ops reach the context read.
+  longint unsigned popped[2];
+
+  always @(posedge clk) begin
+    if (ds_op_pop) popped[0] <= cycle;
+    if (us_op_pop) popped[1] <= cycle;
+  end
+
+  // One direction takes at F = 2 and the other direction's fragment of the
+  // same ONU follows it by 1 to 4 cycles, so it sees the take by forwarding
+  // or, at 4, from the context RAM. The US fragment names slot A inside the
+  // grace window, which leaves slot B unmarked on US. Both counts then restart
+  // below F, and each direction must keep slot B.
+  task automatic takes_then_restart();
+    int onu;
+    int pid;
+    int lead;
+    int spacing;
+    frames(1);
+    drain();
+    for (int order = 0; order < 2; order++) begin
+      for (int gap = 0; gap < 4; gap++) begin
+        onu = 11 + 4 * order + gap;
+        pid = 'h1000 + onu;
+        lead = order == 0 ? 0 : 1;
+        insert(pid, onu, 0, 1);
+        load(onu, 0, RES_OK, 0, 9);
+        load(onu, 1, RES_OK, 0, 9);
+        announce(onu, 1, 2, 1, RES_OK);
+        frames(2);
+        drain();
+
+        // takes one to four cycles apart
+        @(posedge clk);
+        frag(lead, pid, 2, 0, 16, lead, onu, ERR_NONE, ERR_NONE, ACT_CRYPT);
+        repeat (gap + 1) @(posedge clk);
+        frag(1 - lead, pid, 2, 0, 16, 1 - lead, onu, ERR_NONE, ERR_NONE, ACT_CRYPT);
+        drain();
+        spacing = int'(popped[1 - lead] - popped[lead]);
+        check(spacing == gap + 1, $sformatf(
+              "ONU %0d: %s fragment %0d cycles after the %s take, planned %0d", onu,
+              dir_name(1 - lead), spacing, dir_name(lead), gap + 1));
+
+        // restart below F
+        frames(0);
+        frames(1);
+        frag(0, pid, 1, 0, 16, 0, 0, ERR_NONE, ERR_REUSE, ACT_DROP);
+        frag(1, pid, 1, 0, 16, 2, onu, ERR_NONE, ERR_NONE, ACT_CRYPT);
+        drain();
+        check(context_m[onu].ds_active && context_m[onu].us_active, $sformatf(
+              "ONU %0d: model left slot B after the restart", onu));
+      end
+    end
+  endtask
+
   // MAIN
   initial begin
     passed = 0;
@@ -1091,6 +1146,7 @@ module tb_lve_port_ctrl;
     commands_under_load();
     broadcast_reuse();
     commands_at_full_rate();
+    takes_then_restart();
     drain();
     check(rsp_queue.size() == 0, "responses missing");
     check(decisions_seen > 1000, $sformatf("only %0d decisions", decisions_seen));

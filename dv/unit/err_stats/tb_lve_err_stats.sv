@@ -1,0 +1,395 @@
+module tb_lve_err_stats;
+
+  import lve_pkg::*;
+
+  localparam lve_cfg_t CFG = LVE_CFG_DEFAULT;
+  localparam int NPD = 2 * CFG.ports;
+  localparam int CLS_W = $bits(lve_err_e);
+  localparam int PERIOD = 4;
+  localparam int HISTORY = 16;  // cycles of events kept for the delayed checks
+  localparam int MAX_LATENCY = 4;
+  localparam int MAX_LEN = (1 << LEN_W) - 1;
+  localparam int MAX_MESSAGES = 20;
+
+  // Four maximal events a cycle on class none need this many cycles to carry
+  // the byte counters past bit 32.
+  localparam int WIDE_CYCLES = 65600;
+
+  typedef enum int {
+    PHASE_MIXED,
+    PHASE_DENSE,
+    PHASE_SPARSE,
+    PHASE_PAIRED,
+    PHASE_WIDE,
+    PHASE_IDLE,
+    PHASE_SWEEP
+  } phase_e;
+
+  // DUT
+  logic                                    clk;
+  logic                                    rst_n;
+  logic         [        NPD-1:0]          intake_valid;
+  lve_stat_ev_t                            intake_ev      [NPD];
+  logic         [        NPD-1:0]          combine_valid;
+  lve_stat_ev_t                            combine_ev     [NPD];
+  logic                                    snap;
+  lve_pd_t                                 snap_pd;
+  logic         [      CLS_W-1:0]          snap_cls;
+  logic         [     STAT_W-1:0]          snap_frags;
+  logic         [     STAT_W-1:0]          snap_bytes;
+  logic         [NUM_CLASSES-1:1]          counted;
+
+  lve_err_stats #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .intake_valid_i (intake_valid),
+      .intake_ev_i    (intake_ev),
+      .combine_valid_i(combine_valid),
+      .combine_ev_i   (combine_ev),
+      .snap_i         (snap),
+      .snap_pd_i      (snap_pd),
+      .snap_cls_i     (snap_cls),
+      .snap_frags_o   (snap_frags),
+      .snap_bytes_o   (snap_bytes),
+      .counted_o      (counted)
+  );
+
+  // CLOCK
+  initial begin
+    clk = 1'b0;
+    forever #(PERIOD / 2) clk = ~clk;
+  end
+
+  // MODEL
+  // Counters as a snapshot taken now must show them, and the increments of
+  // the recent cycles that it cannot show yet.
+  longint                        frags_seen     [NPD] [NUM_CLASSES];
+  longint                        bytes_seen     [NPD] [NUM_CLASSES];
+  longint                        frags_delta    [HISTORY] [NPD] [NUM_CLASSES];
+  longint                        bytes_delta    [HISTORY] [NPD] [NUM_CLASSES];
+  logic   [NUM_CLASSES-1:1]      counted_due    [HISTORY];
+  bit                            snap_due       [HISTORY];
+  longint                        snap_frags_due [HISTORY];
+  longint                        snap_bytes_due [HISTORY];
+  longint                        shown_frags;
+  longint                        shown_bytes;
+
+  int     cycle;
+  int     event_latency;
+  int     read_latency;
+  int     counted_latency;
+  int     sweep_index;
+  int     passed;
+  int     failed;
+
+  // Stimulus that the checks rely on
+  int     intake_sent_events;
+  int     paired_cycles;
+  int     racing_snaps;
+  int     snaps_checked;
+  int     pulses_expected;
+
+  function automatic int slot_of(int at);
+    return ((at % HISTORY) + HISTORY) % HISTORY;
+  endfunction
+
+  task automatic check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= MAX_MESSAGES) $error("cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  task automatic clear_inputs();
+    intake_valid = '0;
+    combine_valid = '0;
+    for (int pd = 0; pd < NPD; pd++) begin
+      intake_ev[pd]  = '0;
+      combine_ev[pd] = '0;
+    end
+    snap = 1'b0;
+    snap_pd = '0;
+    snap_cls = '0;
+  endtask
+
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    clear_inputs();
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic clear_model();
+    for (int pd = 0; pd < NPD; pd++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        frags_seen[pd][cls] = 0;
+        bytes_seen[pd][cls] = 0;
+      end
+    end
+    for (int slot = 0; slot < HISTORY; slot++) begin
+      for (int pd = 0; pd < NPD; pd++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          frags_delta[slot][pd][cls] = 0;
+          bytes_delta[slot][pd][cls] = 0;
+        end
+      end
+      counted_due[slot] = '0;
+      snap_due[slot] = 1'b0;
+    end
+    shown_frags = 0;
+    shown_bytes = 0;
+  endtask
+
+  // Frag goes to the fragments of the class, sent bytes to the bytes of class
+  // none and dropped bytes to the bytes of the class.
+  task automatic count_event(int slot, int pd, lve_stat_ev_t ev);
+    int cls = int'(ev.cls);
+    frags_delta[slot][pd][cls] += longint'(ev.frag);
+    bytes_delta[slot][pd][int'(ERR_NONE)] += longint'(ev.sent_bytes);
+    bytes_delta[slot][pd][cls] += longint'(ev.drop_bytes);
+    if (cls != int'(ERR_NONE) && (ev.frag || ev.drop_bytes != 0)) counted_due[slot][cls] = 1'b1;
+  endtask
+
+  // STIMULUS
+  function automatic logic [LEN_W-1:0] random_length(int zero_percent);
+    int pick = $urandom_range(99);
+    if (pick < zero_percent) return '0;
+    if (pick < zero_percent + 10) return LEN_W'(MAX_LEN);
+    return LEN_W'($urandom_range(MAX_LEN, 1));
+  endfunction
+
+  function automatic lve_stat_ev_t random_event();
+    lve_stat_ev_t ev;
+    ev.cls = ($urandom_range(99) < 30) ? ERR_NONE : lve_err_e'($urandom_range(NUM_CLASSES - 1, 1));
+    ev.frag = 1'($urandom_range(1));
+    ev.sent_bytes = random_length(30);
+    ev.drop_bytes = random_length(40);
+    return ev;
+  endfunction
+
+  function automatic lve_stat_ev_t widest_event();
+    lve_stat_ev_t ev;
+    ev.cls = ERR_NONE;
+    ev.frag = 1'b1;
+    ev.sent_bytes = LEN_W'(MAX_LEN);
+    ev.drop_bytes = LEN_W'(MAX_LEN);
+    return ev;
+  endfunction
+
+  task automatic drive_events(phase_e phase, int slot);
+    int percent;
+    clear_inputs();
+    case (phase)
+      PHASE_MIXED: percent = 40;
+      PHASE_DENSE: percent = 90;
+      PHASE_SPARSE: percent = 5;
+      PHASE_PAIRED: percent = 100;
+      PHASE_WIDE: percent = 100;
+      default: percent = 0;
+    endcase
+
+    for (int pd = 0; pd < NPD; pd++) begin
+      if (phase == PHASE_WIDE) begin
+        intake_ev[pd]  = widest_event();
+        combine_ev[pd] = widest_event();
+      end else begin
+        intake_ev[pd]  = random_event();
+        combine_ev[pd] = random_event();
+      end
+      if (phase == PHASE_PAIRED) begin
+        if ($urandom_range(1) == 1) combine_ev[pd].cls = intake_ev[pd].cls;
+        intake_valid[pd]  = 1'($urandom_range(1));
+        combine_valid[pd] = intake_valid[pd];
+      end else begin
+        intake_valid[pd]  = $urandom_range(99) < percent;
+        combine_valid[pd] = $urandom_range(99) < percent;
+      end
+
+      if (intake_valid[pd]) begin
+        count_event(slot, pd, intake_ev[pd]);
+        if (intake_ev[pd].sent_bytes != 0) intake_sent_events++;
+      end
+      if (combine_valid[pd]) count_event(slot, pd, combine_ev[pd]);
+      if (intake_valid[pd] && combine_valid[pd]) paired_cycles++;
+    end
+  endtask
+
+  task automatic drive_snapshot(phase_e phase);
+    int pd;
+    int cls;
+    int racing;
+    if (phase == PHASE_SWEEP) begin
+      snap = sweep_index < NPD * NUM_CLASSES;
+      pd = sweep_index / NUM_CLASSES;
+      cls = sweep_index % NUM_CLASSES;
+      sweep_index++;
+    end else begin
+      snap = $urandom_range(99) < 40;
+      pd = $urandom_range(NPD - 1);
+      cls = (phase == PHASE_WIDE && $urandom_range(1) == 1) ? 0 : $urandom_range(NUM_CLASSES - 1);
+    end
+    snap_pd  = lve_pd_t'(pd);
+    snap_cls = CLS_W'(cls);
+    if (!snap) return;
+
+    snap_due[slot_of(cycle + read_latency)] = 1'b1;
+    snap_frags_due[slot_of(cycle + read_latency)] = frags_seen[pd][cls];
+    snap_bytes_due[slot_of(cycle + read_latency)] = bytes_seen[pd][cls];
+
+    // The counter takes the events of the next visible cycle at the end of
+    // this one, so this snapshot must not show them.
+    racing = slot_of(cycle - event_latency + 1);
+    if (frags_delta[racing][pd][cls] != 0 || bytes_delta[racing][pd][cls] != 0) racing_snaps++;
+  endtask
+
+  // ONE CYCLE
+  task automatic step(phase_e phase);
+    int slot = slot_of(cycle);
+    int seen = slot_of(cycle - event_latency);
+
+    for (int pd = 0; pd < NPD; pd++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        frags_seen[pd][cls] += frags_delta[seen][pd][cls];
+        bytes_seen[pd][cls] += bytes_delta[seen][pd][cls];
+      end
+    end
+
+    // Outputs
+    check(counted == counted_due[slot_of(cycle - counted_latency)], $sformatf(
+          "counted %b, expected %b", counted, counted_due[slot_of(cycle - counted_latency)]));
+    if (counted_due[slot_of(cycle - counted_latency)] != 0) pulses_expected++;
+    if (snap_due[slot]) begin
+      shown_frags = snap_frags_due[slot];
+      shown_bytes = snap_bytes_due[slot];
+      snap_due[slot] = 1'b0;
+      snaps_checked++;
+    end
+    check(snap_frags == STAT_W'(shown_frags), $sformatf(
+          "snapshot fragments %0d, expected %0d", snap_frags, shown_frags));
+    check(snap_bytes == STAT_W'(shown_bytes), $sformatf(
+          "snapshot bytes %0d, expected %0d", snap_bytes, shown_bytes));
+
+    // Inputs
+    for (int pd = 0; pd < NPD; pd++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        frags_delta[slot][pd][cls] = 0;
+        bytes_delta[slot][pd][cls] = 0;
+      end
+    end
+    counted_due[slot] = '0;
+    drive_events(phase, slot);
+    drive_snapshot(phase);
+
+    @(negedge clk);
+    cycle++;
+  endtask
+
+  task automatic run_phase(phase_e phase, int cycles);
+    repeat (cycles) step(phase);
+  endtask
+
+  // LATENCIES
+  // The rules fix no latency, so one isolated event measures them, and every
+  // later check holds the design to the same values.
+  task automatic measure();
+    lve_stat_ev_t ev;
+    logic [NUM_CLASSES-1:1] key_only;
+    int pd;
+
+    pd = $urandom_range(NPD - 1);
+    ev = '{cls: ERR_KEY, frag: 1'b1, sent_bytes: '0, drop_bytes: LEN_W'(5)};
+    read_latency = -1;
+    event_latency = -1;
+    counted_latency = -1;
+    key_only = '0;
+    key_only[ERR_KEY] = 1'b1;
+
+    // Read latency, from a snapshot long after one event
+    intake_valid[pd] = 1'b1;
+    intake_ev[pd] = ev;
+    @(negedge clk);
+    clear_inputs();
+    repeat (12) @(negedge clk);
+    snap = 1'b1;
+    snap_pd = lve_pd_t'(pd);
+    snap_cls = CLS_W'(ERR_KEY);
+    for (int wait_cycles = 1; wait_cycles <= MAX_LATENCY; wait_cycles++) begin
+      @(negedge clk);
+      snap = 1'b0;
+      if (read_latency < 0 && snap_frags == 1 && snap_bytes == 5) read_latency = wait_cycles;
+    end
+    check(read_latency > 0, $sformatf("no snapshot within %0d cycles", MAX_LATENCY));
+    if (read_latency < 0) return;
+
+    // Event and pulse latency, from a snapshot in every cycle after a second event
+    combine_valid[pd] = 1'b1;
+    combine_ev[pd] = ev;
+    snap = 1'b1;
+    for (int age = 1; age <= MAX_LATENCY + read_latency; age++) begin
+      @(negedge clk);
+      combine_valid[pd] = 1'b0;
+      if (age >= read_latency && event_latency < 0 && snap_frags == 2)
+        event_latency = age - read_latency;
+      if (counted != '0) begin
+        check(counted_latency < 0 && counted == key_only,
+              $sformatf("counted %b after one event of class key", counted));
+        counted_latency = age;
+      end
+    end
+    check(event_latency >= 1, $sformatf("event to snapshot latency %0d", event_latency));
+    check(counted_latency > 0, "no counted pulse");
+    $display("latency: event to snapshot %0d, snapshot to output %0d, event to pulse %0d",
+             event_latency, read_latency, counted_latency);
+  endtask
+
+  // SEQUENCE
+  initial begin
+    passed = 0;
+    failed = 0;
+    intake_sent_events = 0;
+    paired_cycles = 0;
+    racing_snaps = 0;
+    snaps_checked = 0;
+    pulses_expected = 0;
+    sweep_index = 0;
+    rst_n = 1'b1;
+    clear_inputs();
+    #1;
+
+    apply_reset();
+    measure();
+
+    if (event_latency >= 1 && read_latency >= 1 && counted_latency >= 1) begin
+      apply_reset();
+      clear_model();
+      cycle = HISTORY;
+
+      run_phase(PHASE_MIXED, 3000);
+      run_phase(PHASE_PAIRED, 2000);
+      run_phase(PHASE_SPARSE, 2000);
+      run_phase(PHASE_DENSE, 2000);
+      run_phase(PHASE_WIDE, WIDE_CYCLES);
+      run_phase(PHASE_MIXED, 1000);
+      run_phase(PHASE_IDLE, HISTORY);
+      run_phase(PHASE_SWEEP, NPD * NUM_CLASSES + HISTORY);
+
+      check(intake_sent_events > 1000, $sformatf(
+            "only %0d intake events with sent bytes", intake_sent_events));
+      check(paired_cycles > 1000, $sformatf("only %0d paired events", paired_cycles));
+      check(racing_snaps > 100, $sformatf("only %0d snapshots beside an update", racing_snaps));
+      check(pulses_expected > 1000, $sformatf("only %0d counted pulses", pulses_expected));
+      check(bytes_seen[0][int'(ERR_NONE)] > (longint'(1) << 32), "byte counter stayed below 2^32");
+    end
+
+    $display("%0d snapshots, %0d beside an update, %0d paired events, %0d counted pulses",
+             snaps_checked, racing_snaps, paired_cycles, pulses_expected);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
