@@ -6,7 +6,7 @@ requirements and the plan. They worked concrete cases through it and
 reported faults that they could show. A second reading of the plan added
 rows S1 to S4. Every row below is fixed in the specification
 (doc/interface.rst) and the design, and names the test or run that covers it.
-Test names are make targets (``make test-NAME``) or a case inside one.
+The covering tests are make targets, or a case inside one.
 
 .. list-table::
    :header-rows: 1
@@ -25,8 +25,8 @@ Test names are make targets (``make test-NAME``) or a case inside one.
      - Errors known at the decision drop the fragment. Later errors cut it:
        the faulty beat, or a null beat, carries TLAST and the error, later
        beats are dropped, and only unsent bytes count as dropped.
-     - ``top-errors`` (TLAST early and late, both directions);
-       ``intake`` length cases
+     - ``test-top-errors`` (TLAST early and late on 1,024-byte fragments,
+       both directions); ``test-intake`` length cases
    * - R2
      - One frame mark carries 2^47. A monotone high point jumps there and
        the port stays stuck.
@@ -34,21 +34,22 @@ Test names are make targets (``make test-NAME``) or a case inside one.
      - A frame count is trusted only when the next mark follows it. Fragments
        of an unconfirmed frame are frame errors and touch no switch or reuse
        state. Activation is a latched per-direction event.
-     - ``intake`` confirmation cases; ``top-errors`` corrupted mark and
-       restart
+     - ``test-intake`` confirmation cases; ``test-top-errors`` corrupted
+       mark, restart and skip; ``make recovery``
    * - R3
      - A repeated announcement implies "the other slot", which holds the
        retired key, and also cuts the first switch's grace window short.
      - security
      - An announcement names its target. Slots carry a fresh bit. Switches
        onto a stale slot, while half taken, or during grace are refused.
-     - ``port-ctrl`` refusal cases; ``top-errors`` refused announcements
+     - ``test-port_ctrl`` refusal cases; ``test-top-errors`` refused
+       announcements; ``make model`` (protocol model)
    * - R4
      - Under DS backpressure, one-beat clear fragments fill the 64-entry
        FIFO but only 32 records exist, so a record is overwritten.
      - data corruption
      - 64 DS records taken as a credit at acceptance.
-     - ``top-backpressure``
+     - ``test-top-hold_short``; ``test-top-backpressure``
    * - R5
      - After reset, a stale classifier entry survives, a re-insert lands in
        another way, and two entries match. From random power-up state a
@@ -56,46 +57,48 @@ Test names are make targets (``make test-NAME``) or a case inside one.
      - security, hang
      - The clearing sweep runs over every state RAM out of reset, and ports
        and commands wait for it. Insert refuses a port ID already present.
-     - ``top-reset``; ``classifier`` duplicate insert
+     - ``test-top-reset`` (reset in mid-traffic, re-provision, random start
+       state); ``test-classifier`` duplicate insert
    * - R6
      - An 8-byte fragment at offset 262,136 makes the next index 2^15, which
        wraps to (f, 0) and lets a replay of frame f pass.
      - data corruption
      - The mark is stored as (f + 1, 0) on a carry.
-     - ``port-ctrl`` index carry case
+     - ``test-port_ctrl`` index carry case; ``make formal`` (reuse guard)
    * - R7
      - The select stage adds F and the grace length and compares the sum in
        one cycle, about 2.0 ns against 1.876 ns.
      - timing
      - The window end E is computed at the announcement and stored.
-     - ``make synth`` timing report
+     - ``make synth`` (clock met with 59 ps to spare by the synthesis
+       estimate)
    * - R8
      - The US delay FIFO was sized at 48 entries where the contract needs
        16, crossing the flop limit.
      - area
      - 24 entries in flops. A full FIFO is a contract fault, dropped and
        counted.
-     - ``intake`` US contract cases
+     - ``test-top-contract``; ``test-intake`` US contract cases
    * - R9
      - DS credits were checked at acceptance but taken ten cycles later, so
        a stalled sink lets blocks be admitted with no ring slot.
      - data loss
      - Every DS credit is taken when the beat is accepted. DS requests are
        never discarded. A ring slot is freed only after its block arrived.
-     - ``top-backpressure``; ``combine`` late result case
+     - ``test-top-backpressure``; ``test-combine`` late result case
    * - R10
      - An aged command, its RAM-write bubble and a US op delay a DS op by
        three merge cycles while the next DS op arrives.
      - data corruption
      - Op queues of four entries, the DS queue room is a DS credit, and the
        budget counts the merge wait.
-     - ``port-ctrl`` commands under full-rate fragments
+     - ``test-top-commands``; ``test-port_ctrl`` full-rate lane case
    * - R11
      - A 16-block DS ring cannot cover 64 beats of encrypted traffic at one
        beat a cycle.
      - throughput
      - 32 DS ring slots.
-     - ``top-latency`` at one beat a cycle
+     - ``test-top-throughput``
    * - S1
      - Broadcast slot A is switched in DS. US never carries broadcast
        traffic, so US never takes the switch, and every later announcement
@@ -104,7 +107,8 @@ Test names are make targets (``make test-NAME``) or a case inside one.
      - hang
      - Before a command is judged, each direction whose confirmed frame
        count has reached F takes the switch. The grace window starts at F.
-     - ``port-ctrl`` lazy take case
+     - ``test-port_ctrl`` lazy take case; ``make model`` (protocol model,
+       liveness variant)
    * - S2
      - Mark 101 is lost. Frame 101's fragments are encrypted with count 100
        and pass as good, and frame 102 is unconfirmed and dropped.
@@ -112,7 +116,7 @@ Test names are make targets (``make test-NAME``) or a case inside one.
      - The descriptor carries the low four bits of the frame count. A
        fragment that disagrees with the current mark is a frame error, and
        an agreeing fragment confirms a mark that skipped one count.
-     - ``intake`` lost mark case; ``top-errors`` lost mark
+     - ``test-intake`` lost mark case; ``test-top-lost_mark``
    * - S3
      - After a switch at frame 10^9 with grace 8, the framer restarts at 0.
        The stored window end compares as open for a billion frames and blocks
@@ -120,7 +124,7 @@ Test names are make targets (``make test-NAME``) or a case inside one.
      - hang
      - The window is open only for F <= count <= E, both bounds stored, so a
        restart below F closes it.
-     - ``port-ctrl`` restart after switch case
+     - ``test-port_ctrl`` restart after switch case
    * - S4
      - Block 1 of a US fragment is missing when its beat leaves. The beat
        before it has already left without TLAST, so the packet has no end.
@@ -128,4 +132,4 @@ Test names are make targets (``make test-NAME``) or a case inside one.
      - A null beat with TLAST and the error replaces the first beat that
        lacks its block. A miss on the first beat drops the whole fragment, so
        a null beat is a mark only at a packet start.
-     - ``combine`` missing block case
+     - ``test-combine`` missing block case; ``make formal`` (combine)

@@ -335,7 +335,8 @@ A and there is no switch record.
 
 A direction takes a switch at the first fragment of the context in that
 direction whose frame is confirmed, whose count is at least ``F``, and which
-has no error of classes 1 to 6. Taking sets the direction's active slot to
+passes checks 1 to 6 of the check table (so a key or reuse error still
+takes). Taking sets the direction's active slot to
 the target and the taken bit. When DS takes, the old DS slot loses its fresh
 bit. Before a command on a context is judged, the engine also takes the
 switch in each direction whose confirmed frame count has reached ``F``, even
