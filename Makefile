@@ -152,10 +152,13 @@ pnr:
 
 # COVERAGE
 COVERAGE_DIR := $(BUILD)/coverage
+# Tests that run in the simulator only are top-level tests, which coverage-top
+# runs in Verilator on its own build.
+COVERAGE_TESTS = $(foreach test,$(TESTS),$(if $($(test)_SIM_ONLY),,$(test)))
 
 coverage:
 	@rm -rf $(COVERAGE_DIR); mkdir -p $(COVERAGE_DIR)
-	@$(MAKE) --no-print-directory -j4 $(addprefix coverage-,$(TESTS)) coverage-top
+	@$(MAKE) --no-print-directory -j4 $(addprefix coverage-,$(COVERAGE_TESTS)) coverage-top
 	verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/*/*.dat
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/*/*.dat
 	@awk -v min=$(COVERAGE_MIN) -f dv/coverage.awk $(COVERAGE_DIR)/merged.info
