@@ -174,6 +174,24 @@ datapath. The top level owns the cycle stamp, the reset synchronizer, the
 routing of pipeline results to the combine units by tag, and the self-test
 multiplexer in front of the pipelines.
 
+Timing
+------
+
+``make synth`` synthesizes the default build at the ASAP7 slow corner (RVT,
+SS) against ``syn/lve.sdc``. The last run gave 1,155,064 cells, 287,777 of
+them registers, and met the 1.876 ns clock with 92 ps to spare by the
+synthesis tool's estimate of the layout. Its latest path runs from the
+cycle counter into the queue-fill state of the keystream scheduler, through
+the slack compare and rank of the earliest-deadline pick. The run before the
+scheduler's rank was changed to signed slack met the clock with 59 ps, with
+its latest path also inside the scheduler. Only the single latest path is
+recorded, and no layout timing exists yet.
+
+The area is dominated by the AES pipelines, the decision queues of the CB
+generators (48 copies of 16 by 218 bits in the default build), the DS record
+arrays and keystream rings in flops, and the statistics counters (about
+84,000 cells).
+
 Protocol models
 ---------------
 
