@@ -187,9 +187,9 @@ scheduler's rank was changed to signed slack met the clock with 59 ps, with
 its latest path also inside the scheduler. Only the single latest path is
 recorded, and no layout timing exists yet.
 
-The area is dominated by the AES pipelines, the decision queues of the CB
-generators (48 copies of 16 by 218 bits in the default build), the DS record
-arrays and keystream rings in flops, and the statistics counters (about
+The area is dominated by the AES pipelines, the FIFOs of the CB generators
+(which hold whole decisions with their keys), the record arrays and keystream
+rings of the combine units, all in flops, and the statistics counters (about
 84,000 cells).
 
 Protocol models
