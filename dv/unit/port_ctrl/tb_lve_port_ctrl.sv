@@ -1103,6 +1103,191 @@ module tb_lve_port_ctrl;
     end
   endtask
 
+  // PORT MOVE MONITOR
+  // The monitor keeps its own copy of the lanes and tags every fragment of
+  // the moved port ID by whether it left the merge after the modify, then
+  // checks the key and class that the rules give for that side.
+  typedef struct {
+    bit after;
+    int burst_onu;
+  } move_tag_t;
+
+  localparam int MOVE_GENERATION = 11;
+
+  bit move_watch;
+  bit move_taken;
+  bit move_answered;
+  int move_pid;
+  int move_from;
+  int move_to;
+  int move_ahead;  // popped before the modify, no decision yet
+  int move_queued;  // in the lanes as the modify leaves the merge
+  int move_trailing;  // popped after the modify, before its response
+  int move_last;  // lane of the fragment just before the modify
+  int move_next;  // lane of the fragment just after it
+  longint unsigned move_cycle;
+  int move_seen[2][3];  // direction, before / after in the old burst / after in the new burst
+  lve_op_t lane_copy[2][$];
+  move_tag_t move_tag[2][int];
+
+  task automatic check_move(int d, lve_decision_t got);
+    move_tag_t tag;
+    int owner;
+    bit burst_err;
+    string what;
+    tag = move_tag[d][int'(got.record)];
+    move_tag[d].delete(int'(got.record));
+    owner = tag.after ? move_to : move_from;
+    burst_err = (d == 1 && tag.burst_onu != owner);
+    move_seen[d][tag.after ? (burst_err ? 1 : 2) : 0]++;
+    what = $sformatf("port move, %s record %0d %s the modify", dir_name(d), got.record,
+                     tag.after ? "after" : "before");
+    if (burst_err) begin
+      check(got.err == ERR_BURST && got.action == (us_policy[ERR_BURST] ? ACT_DROP : ACT_CLEAR),
+            $sformatf("%s: class %0d action %0d, rules give a burst error", what, got.err,
+                      got.action));
+    end else begin
+      check(got.err == ERR_NONE && got.action == ACT_CRYPT, $sformatf(
+            "%s: class %0d action %0d, rules give crypt", what, got.err, got.action));
+      check(got.key == key_of(owner, 0, MOVE_GENERATION), $sformatf(
+            "%s: key %h, rules give ONU %0d key %h", what, got.key, owner,
+            key_of(owner, 0, MOVE_GENERATION)));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    lve_op_t op;
+    if (rst_n) begin
+      if (move_taken && rsp_valid) begin
+        move_answered = 1;
+      end
+
+      // decisions
+      if (ds_dec_valid && move_tag[0].exists(int'(ds_dec.record))) begin
+        check_move(0, ds_dec);
+      end
+      if (us_dec_valid && move_tag[1].exists(int'(us_dec.record))) begin
+        check_move(1, us_dec);
+      end
+
+      // lane copies
+      for (int d = 0; d < 2; d++) begin
+        if (d == 0 ? ds_op_pop : us_op_pop) begin
+          op = lane_copy[d].pop_front();
+          if (move_watch && op.kind == OP_FRAG && int'(op.desc.port_id) == move_pid) begin
+            move_tag[d][int'(op.record)] = '{move_taken, int'(op.burst_onu)};
+            if (!move_taken) begin
+              move_last = d;
+            end else if (move_trailing == 0) begin
+              move_next = d;
+            end
+            if (move_taken && !move_answered) begin
+              move_trailing++;
+            end
+          end
+        end
+      end
+      if (ds_op_valid) begin
+        lane_copy[0].push_back(ds_op);
+      end
+      if (us_op_valid) begin
+        lane_copy[1].push_back(us_op);
+      end
+
+      // the modify leaves the merge
+      if (move_watch && cmd_valid && cmd_ready && cmd.op == CMD_CLS_MODIFY
+          && int'(cmd.port_id) == move_pid) begin
+        move_taken  = 1;
+        move_cycle  = cycle;
+        move_ahead  = move_tag[0].num() + move_tag[1].num();
+        move_queued = lane_copy[0].size() + lane_copy[1].size();
+      end
+    end
+  end
+
+  // A port ID moves between two keyed ONUs while both lanes carry its
+  // fragments back to back. The modify is offered a few cycles apart in each
+  // round, so the fragments next to it in the merge change. US stays in the
+  // old owner's burst until well after the response and then opens a burst
+  // of the new owner.
+  task automatic port_move(int spacing, int from, int to);
+    longint unsigned frame;
+    int offset[2];
+    bit moved;
+    bit new_burst;
+    bit stop;
+    frame = 1100 + spacing;
+    frames(frame);
+    drain();
+    move_from = from;
+    move_to = to;
+    move_taken = 0;
+    move_answered = 0;
+    move_ahead = 0;
+    move_queued = 0;
+    move_trailing = 0;
+    move_seen = '{default: 0};
+    move_watch = 1;
+    offset = '{0, 0};
+    moved = 0;
+    new_burst = 0;
+    stop = 0;
+    us_full_rate = 1;
+
+    fork
+      while (!stop) begin
+        for (int d = 0; d < 2; d++) begin
+          if (plan[d].size() < 2) begin
+            frag(d, move_pid, frame, offset[d], 8, d, new_burst ? to : from);
+            offset[d] += 8;
+          end
+        end
+        @(negedge clk);
+      end
+      begin
+        repeat (6 + spacing) @(negedge clk);
+        command(CMD_CLS_MODIFY, RES_OK, to, 0, 0, 0, 1, move_pid, 1);
+        moved = 1;
+        repeat (12) @(negedge clk);
+        new_burst = 1;
+        repeat (16) @(negedge clk);
+        stop = 1;
+      end
+    join
+    drain();
+    us_full_rate = 0;
+    move_watch = 0;
+
+    $display("port move %0d: ONU %0d to %0d at cycle %0d between %s and %s", spacing, from, to,
+             move_cycle, dir_name(move_last), dir_name(move_next));
+    $display("port move %0d: %0d ahead, %0d queued, %0d trailing", spacing, move_ahead,
+             move_queued, move_trailing);
+    $display("port move %0d: DS %0d before, %0d after; US %0d before, %0d in the old burst, %0d in the new",
+             spacing, move_seen[0][0], move_seen[0][2], move_seen[1][0], move_seen[1][1],
+             move_seen[1][2]);
+    check(moved && move_taken && move_answered, "port move: modify not seen");
+    check(move_ahead >= 3 && move_trailing >= 3, $sformatf(
+          "port move %0d: %0d fragments ahead and %0d trailing, at least 3 needed", spacing,
+          move_ahead, move_trailing));
+    check(move_seen[0][0] != 0 && move_seen[0][2] != 0 && move_seen[1][0] != 0
+          && move_seen[1][1] != 0 && move_seen[1][2] != 0, $sformatf(
+          "port move %0d: a side of the modify carried no fragment", spacing));
+  endtask
+
+  task automatic port_moves();
+    move_pid = 'h1200;
+    insert(move_pid, 20, 0, 1);
+    load(20, 0, RES_OK, 0, MOVE_GENERATION);
+    load(21, 0, RES_OK, 0, MOVE_GENERATION);
+    for (int spacing = 0; spacing < 4; spacing++) begin
+      if (spacing % 2 == 0) begin
+        port_move(spacing, 20, 21);
+      end else begin
+        port_move(spacing, 21, 20);
+      end
+    end
+  endtask
+
   // MAIN
   initial begin
     passed = 0;
@@ -1116,6 +1301,7 @@ module tb_lve_port_ctrl;
     want_result = ANY;
     zeroizing_m = 0;
     us_full_rate = 0;
+    move_watch = 0;
     count_valid_m = '{0, 0};
     clear_keys();
     us_policy = '0;
@@ -1147,6 +1333,7 @@ module tb_lve_port_ctrl;
     broadcast_reuse();
     commands_at_full_rate();
     takes_then_restart();
+    port_moves();
     drain();
     check(rsp_queue.size() == 0, "responses missing");
     check(decisions_seen > 1000, $sformatf("only %0d decisions", decisions_seen));
