@@ -84,7 +84,7 @@ unless the row says otherwise. Targets are the requirement's.
 | Recovery after 10,000 injected input faults | at least 99 % of ports correct at the next fragment | 17,765 of 17,765 probes correct (100 %) | `make recovery` |
 | DS throughput, one port, long encrypted fragments | one beat a cycle | one beat a cycle, TREADY never low | `make test-top-throughput` |
 | Clock, slow corner (ASAP7 RVT, SS) | 533 MHz (1.876 ns) | met with 92 ps to spare by the synthesis estimate of the layout; 1,155,064 cells, 287,777 registers | `make synth` |
-| Line and branch coverage of the RTL | 90 % each | lines 97.7 %, branches 90.1 % | `make coverage` |
+| Line and branch coverage of the RTL | 90 % each | lines 97.4 %, branches 90.2 % | `make coverage` |
 | Mutants | every one killed, at most two waived | 29 of 30 killed, 1 waived as equivalent | `make mutants` |
 | Formal proofs | pass | 5 of 5 proved (ordering, credits, reuse-freedom, grants, fail-closed combine) | `make formal` |
 | Murphi models | no error within 5 minutes | 5 runs, no error, the longest 3.3 minutes (5.7 million states) | `make model` |
