@@ -202,8 +202,9 @@ must not reach 2^48 - 1, where the reuse guard's carry would wrap.
 
 On US, a burst mark opens a burst window ``[offset, offset + length)``. The
 burst is bad when no frame is open, when it starts before the end of the
-previous burst window of the same frame, or when it ends past the frame
-length. A frame mark closes the open burst. A US fragment is a burst error
+previous good burst window of the same frame, or when it ends past the frame
+length. A bad burst closes the open burst and leaves the end of the previous
+good window where it was. A frame mark closes the open burst. A US fragment is a burst error
 when no good burst is open, when it does not lie inside the burst window (a
 truncated burst), or, after classification, when its port ID belongs to
 another ONU than the burst's owner or to the broadcast context. A burst that
