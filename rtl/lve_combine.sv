@@ -482,6 +482,10 @@ module lve_combine #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) m_tvalid_o |-> !$isunknown(
       {m_tdata_o, m_tkeep_o, m_tlast_o, m_tuser_o}
   ));
+
+  pointers_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(read_ptr_q) < FIFO_DEPTH && 32'(write_ptr_q) < FIFO_DEPTH);
 `endif
 
 endmodule
