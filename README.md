@@ -124,8 +124,8 @@ Each line is a miss, a part not yet built or a weakness we know of.
   (covergroups) yet.
 - The CB generator has no unit testbench of its own and is tested at the top.
 - Synthesis warns that reads of the 24-entry US arrays (delay FIFO side
-  arrays) could pass the end. Their pointers wrap at 24, so no such read
-  occurs, but no assertion states it yet.
+  arrays) could pass the end. Their pointers wrap at 24 and an assertion
+  checks it in simulation, but the warning stays.
 - Frame counts must stay below 2^48 - 1, where the reuse guard's carry would
   wrap.
 
