@@ -119,7 +119,7 @@ KNOWN_FAILS ?=
 test:
 	@rm -rf $(TB_BUILD)/results
 	@$(MAKE) --no-print-directory -j4 -k $(TEST_RESULTS) test-top || true
-	@$(call TEST_SUMMARY,test,$(TEST_RESULTS) $$(ls $(TB_BUILD)/results/*.result))
+	@$(call TEST_SUMMARY,test,$(TEST_RESULTS) $(TB_EXPECTED_RESULTS))
 
 # ELABORATION
 elab:
@@ -162,6 +162,8 @@ coverage:
 	verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/*/*.dat
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/*/*.dat
 	@awk -v min=$(COVERAGE_MIN) -f dv/coverage.awk $(COVERAGE_DIR)/merged.info
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/top/*.dat
+	@awk -f dv/cover_points.awk $(COVERAGE_DIR)/merged.dat
 
 coverage-top: $(TB_BUILD)/coverage/Vtb
 	$(call TB_COVERAGE_RUNS,$(COVERAGE_DIR)/top)

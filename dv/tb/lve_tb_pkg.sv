@@ -711,6 +711,231 @@ package lve_tb_pkg;
     endtask
   endclass
 
+  // COVERAGE
+  // Outcome and key index are coded as one value with the direction on top, because binsof is
+  // ignored in Verilator and an unreachable pair of a cross could not be left out.
+  class lve_coverage;
+    localparam int PASSED = 0;
+    localparam int DROPPED = 1;
+    localparam int FLAGGED = 2;
+    localparam int CUT = 3;
+    localparam int US = 64;  // outcome: {dir, outcome[1:0], class[3:0]}
+
+    localparam int MARK_CONFIRMED = 0;
+    localparam int MARK_UNCONFIRMED = 1;
+    localparam int MARK_SKIP_CONFIRMED = 2;
+
+    longint unsigned mark_count[PD_COUNT];
+    bit              skip_open[PD_COUNT];
+    int              held_cycles[MAX_PORTS];
+    bit              in_packet[PD_COUNT];
+
+    covergroup outcome_cg with function sample(int code);
+      option.per_instance = 1;
+      outcome: coverpoint code {
+        bins ds_passed = {PASSED << 4};
+        bins ds_dropped_header = {DROPPED << 4 | 1};
+        bins ds_dropped_descriptor = {DROPPED << 4 | 2};
+        bins ds_dropped_frame = {DROPPED << 4 | 3};
+        bins ds_dropped_port_id = {DROPPED << 4 | 5};
+        bins ds_dropped_key = {DROPPED << 4 | 6};
+        bins ds_dropped_reuse = {DROPPED << 4 | 7};
+        bins ds_cut_length = {CUT << 4 | 8};
+        bins us_passed = {US | PASSED << 4};
+        bins us_flagged_header = {US | FLAGGED << 4 | 1};
+        bins us_flagged_descriptor = {US | FLAGGED << 4 | 2};
+        bins us_flagged_frame = {US | FLAGGED << 4 | 3};
+        bins us_flagged_port_id = {US | FLAGGED << 4 | 5};
+        bins us_flagged_key = {US | FLAGGED << 4 | 6};
+        bins us_flagged_reuse = {US | FLAGGED << 4 | 7};
+        bins us_dropped_descriptor = {US | DROPPED << 4 | 2};
+        bins us_dropped_frame = {US | DROPPED << 4 | 3};
+        bins us_dropped_port_id = {US | DROPPED << 4 | 5};
+        bins us_cut_length = {US | CUT << 4 | 8};
+        bins us_dropped_contract = {US | DROPPED << 4 | 9};
+        bins us_cut_contract = {US | CUT << 4 | 9};
+        bins us_dropped_init = {US | DROPPED << 4 | 11};
+        ignore_bins ds_flagged = {[FLAGGED << 4 : (FLAGGED << 4) + 15]};
+        ignore_bins ds_dropped_burst = {DROPPED << 4 | 4};
+        ignore_bins ds_contract_init = {DROPPED << 4 | 9, CUT << 4 | 9, DROPPED << 4 | 11};
+        ignore_bins ds_deadline = {DROPPED << 4 | 10, CUT << 4 | 10};
+        ignore_bins us_burst = {US | FLAGGED << 4 | 4, US | DROPPED << 4 | 4};
+        ignore_bins us_dropped_header = {US | DROPPED << 4 | 1};
+        ignore_bins us_dropped_key = {US | DROPPED << 4 | 6};
+        ignore_bins us_dropped_reuse = {US | DROPPED << 4 | 7};
+        ignore_bins us_deadline = {US | DROPPED << 4 | 10, US | CUT << 4 | 10};
+      }
+    endgroup
+
+    // length of zero is a descriptor fault and has no bucket
+    covergroup length_cg with function sample(int dir, int length);
+      option.per_instance = 1;
+      direction: coverpoint dir {
+        bins ds = {0};
+        bins us = {1};
+      }
+      bytes: coverpoint length {
+        bins up_to_8 = {[1:8]};
+        bins up_to_16 = {[9:16]};
+        bins up_to_64 = {[17:64]};
+        bins up_to_1024 = {[65:1024]};
+        bins over_1024 = {[1025:16383]};
+      }
+      direction_bytes: cross direction, bytes;
+    endgroup
+
+    covergroup key_index_cg with function sample(int code);
+      option.per_instance = 1;
+      key_index: coverpoint code {
+        bins ds_clear = {0};
+        bins ds_slot_a = {1};
+        bins ds_slot_b = {2};
+        bins us_index[] = {[4:7]};
+        ignore_bins ds_reserved = {3};
+      }
+    endgroup
+
+    covergroup switch_cg with function sample(int dir, bit bcast);
+      option.per_instance = 1;
+      direction: coverpoint dir {
+        bins ds = {0};
+        bins us = {1};
+      }
+      context_kind: coverpoint bcast {
+        bins unicast = {0};
+        bins broadcast = {1};
+      }
+      direction_kind: cross direction, context_kind;
+    endgroup
+
+    covergroup result_cg with function sample(int result);
+      option.per_instance = 1;
+      result: coverpoint result {
+        bins ok = {0};
+        bins duplicate = {2};
+        bins missing = {3};
+        bins in_use = {4};
+        bins pending = {5};
+        bins key_grace = {6};
+        bins past = {8};
+        bins active = {9};
+        bins empty = {10};
+        bins stale = {11};
+        bins half = {12};
+        bins switch_grace = {13};
+        bins bad_argument = {14};
+        ignore_bins full = {1};
+        ignore_bins zeroizing = {7};
+      }
+    endgroup
+
+    covergroup hold_cg with function sample(int cycles);
+      option.per_instance = 1;
+      hold: coverpoint cycles {
+        bins none = {0};
+        bins short_run = {[1:7]};
+        bins medium_run = {[8:63]};
+        bins long_run = {[64:$]};
+      }
+    endgroup
+
+    covergroup mark_cg with function sample(int dir, int kind);
+      option.per_instance = 1;
+      direction: coverpoint dir {
+        bins ds = {0};
+        bins us = {1};
+      }
+      mark_kind: coverpoint kind {
+        bins confirmed = {MARK_CONFIRMED};
+        bins unconfirmed = {MARK_UNCONFIRMED};
+        bins skip_confirmed = {MARK_SKIP_CONFIRMED};
+      }
+      direction_kind: cross direction, mark_kind;
+    endgroup
+
+    function new();
+      outcome_cg = new();
+      length_cg = new();
+      key_index_cg = new();
+      switch_cg = new();
+      result_cg = new();
+      hold_cg = new();
+      mark_cg = new();
+    endfunction
+
+    function void flush();
+      foreach (skip_open[pd]) skip_open[pd] = 1'b0;
+      foreach (in_packet[pd]) in_packet[pd] = 1'b0;
+      foreach (held_cycles[port]) held_cycles[port] = 0;
+    endfunction
+
+    function void outcome(int dir, int kind, int cls);
+      outcome_cg.sample((dir ? US : 0) | kind << 4 | (cls & 15));
+    endfunction
+
+    // A model fragment is dropped, passed or flagged by its decision, and cut when its class
+    // comes from a fault found after its first beat.
+    function void fragment_end(int dir, int flags);
+      int cls = (flags >> 8) & 15;
+      if (flags & BEAT_DROPPED) outcome(dir, DROPPED, cls);
+      else if (cls == 0) outcome(dir, PASSED, cls);
+      else if (cls >= 8) outcome(dir, CUT, cls);
+      else outcome(dir, FLAGGED, cls);
+    endfunction
+
+    function void output_fragment(int dir, logic [63:0] user);
+      lve_desc_t desc = user;
+      key_index_cg.sample(4 * dir + int'(desc.key_index));
+    endfunction
+
+    function bit [1:0] taken(int port, int context_index);
+      int ds_active, us_active, record, target, ds_taken, us_taken;
+      longint unsigned frame, window_end;
+      void'(lve_model_context(port, context_index, ds_active, us_active, record, target, ds_taken,
+                              us_taken, frame, window_end));
+      return record ? {1'(us_taken), 1'(ds_taken)} : 2'b00;
+    endfunction
+
+    // A take is a taken bit that rises across one fragment decision or one command.
+    function void switches(int port, int context_index, bit [1:0] earlier);
+      bit [1:0] later = taken(port, context_index);
+      for (int dir = 0; dir < 2; dir++)
+        if (later[dir] && !earlier[dir]) switch_cg.sample(dir, context_index == BCAST_CONTEXT);
+    endfunction
+
+    function void ds_beat(int port, bit valid, bit ready);
+      if (!valid) return;
+      if (ready) begin
+        hold_cg.sample(held_cycles[port]);
+        held_cycles[port] = 0;
+      end else begin
+        held_cycles[port]++;
+      end
+    endfunction
+
+    // The frame tracker's answer is read back from the model's confirmed count.
+    function void frame_mark(int port, int dir, longint unsigned count, bit was_valid,
+                             longint unsigned was);
+      int pd = 2 * port + dir;
+      longint unsigned now;
+      bit at_count = lve_model_confirmed(port, dir, now) && now == count;
+      bit confirmed = at_count && !(was_valid && was == count);
+      mark_cg.sample(dir, confirmed ? MARK_CONFIRMED : MARK_UNCONFIRMED);
+      mark_count[pd] = count;
+      skip_open[pd] = !at_count;
+    endfunction
+
+    function void fragment_start(int port, int dir);
+      int pd = 2 * port + dir;
+      longint unsigned now;
+      if (!skip_open[pd]) return;
+      if (lve_model_confirmed(port, dir, now) && now == mark_count[pd]) begin
+        mark_cg.sample(dir, MARK_SKIP_CONFIRMED);
+        skip_open[pd] = 1'b0;
+      end
+    endfunction
+  endclass
+
   // SCOREBOARD
   class lve_scoreboard;
     lve_env               env;
@@ -860,9 +1085,33 @@ package lve_tb_pkg;
       int out_keep, out_last;
       int flags;
       expected_t item;
+      lve_coverage cov = env.coverage;
+      bit start = !cov.in_packet[pd];
+      bit frame_mark = start && keep == 0 && last && !user[63];
+      int context_index = -1;
+      bit [1:0] taken;
+      bit confirmed_valid;
+      longint unsigned confirmed;
+
+      if (start) confirmed_valid = lve_model_confirmed(port, dir, confirmed);
+      if (start && !(keep == 0 && last) && env.shadow[port].exists(int'(user[15:0]))) begin
+        shadow_entry_t entry = env.shadow[port][int'(user[15:0])];
+        context_index = entry.bcast ? BCAST_CONTEXT : entry.onu;
+        taken = cov.taken(port, context_index);
+      end
 
       flags = lve_model_beat(port, dir, data, int'(keep), int'(last), user, out_data, out_keep,
                              out_last, out_user);
+
+      // COVERAGE
+      cov.in_packet[pd] = !(flags & BEAT_END);
+      if (frame_mark) cov.frame_mark(port, dir, user[47:0], confirmed_valid, confirmed);
+      if ((flags & BEAT_START) && !(flags & BEAT_MARK)) begin
+        cov.length_cg.sample(dir, int'(user[29:16]));
+        cov.fragment_start(port, dir);
+        if (context_index >= 0) cov.switches(port, context_index, taken);
+      end
+      if ((flags & BEAT_END) && !(flags & BEAT_MARK) && !loose[pd]) cov.fragment_end(dir, flags);
       if (pd == trace_pd)
         lve_log::note($sformatf("in  %016h/%02h/%0d/%016h flags %03h", data, keep, last, user, flags));
       input_bytes[pd] += popcount8(keep);
@@ -994,7 +1243,10 @@ package lve_tb_pkg;
         end
       end
 
-      if (item.flags & BEAT_FRAGMENT_END) fragment_done(port, dir, item, user);
+      if (item.flags & BEAT_FRAGMENT_END) begin
+        fragment_done(port, dir, item, user);
+        env.coverage.output_fragment(dir, user);
+      end
       if (item.flags & BEAT_MARK) frames_out[pd]++;
       output_beats[pd]++;
     endfunction
@@ -1068,6 +1320,7 @@ package lve_tb_pkg;
       held_last[pd] = last;
 
       if (valid && ready) seen[pd].push_back('{data, keep, last, user, cycle});
+      env.coverage.ds_beat(port, valid, ready);
 
       // A design already ahead is reported once, at the cycle check of the beat it sent.
       if (out_full[pd] && !valid && !out_item[pd].late && seen[pd].size() == 0) begin
@@ -1168,6 +1421,7 @@ package lve_tb_pkg;
                          "no beat");
           loose_state[pd] = 1;
           loose_contract[pd]++;
+          env.coverage.outcome(1, lve_coverage::DROPPED, lve_reg("CLASS_CONTRACT"));
         end else if (loose_state[pd] == 2 && loose_kept[pd] != 0) begin
           loose_kept_bytes[pd][loose_kept[pd]] += popcount8(item.keep);
         end
@@ -1187,6 +1441,8 @@ package lve_tb_pkg;
                        $sformatf("%016h/%02h/%0d/%016h, beat %0d", data, keep, last, user, item.beat));
         loose_state[pd] = 2;
         loose_kept[pd] = decided;
+        if (decided != 0) env.coverage.outcome(1, lve_coverage::FLAGGED, decided);
+        else env.coverage.outcome(1, lve_coverage::CUT, lve_reg("CLASS_CONTRACT"));
         if (decided != 0) loose_kept_bytes[pd][decided] += popcount8(item.keep);
         else loose_contract[pd]++;
       end else begin
@@ -1195,6 +1451,8 @@ package lve_tb_pkg;
         if ((item.flags & BEAT_FRAGMENT_END) && !(item.flags & BEAT_MARK) &&
             ((item.flags >> 8) & 15) == 0)
           loose_passed[pd]++;
+        if ((item.flags & BEAT_FRAGMENT_END) && !(item.flags & BEAT_MARK))
+          env.coverage.fragment_end(1, item.flags);
       end
       env.progress = cycle;
     endfunction
@@ -1247,6 +1505,7 @@ package lve_tb_pkg;
     int                   latency;
     lve_apb_driver        apb;
     lve_scoreboard        scoreboard;
+    lve_coverage          coverage;
     lve_framer            framers[PD_COUNT];
     lve_sink              sinks[MAX_PORTS];
 
@@ -1287,6 +1546,7 @@ package lve_tb_pkg;
       this.latency = latency;
       apb = new(apb_vif, this);
       scoreboard = new(this);
+      coverage = new();
       scoreboard.ds_in = ds_in;
       scoreboard.ds_out = ds_out;
       scoreboard.us_in = us_in;
@@ -1359,6 +1619,7 @@ package lve_tb_pkg;
       repeat (cycles) @(posedge ctl.clk);
       lve_model_reset();
       scoreboard.flush();
+      coverage.flush();
       foreach (sent[pd]) sent[pd].delete();
       foreach (gate[port]) gate[port] = 1'b0;
       for (int port = 0; port < MAX_PORTS; port++) begin
@@ -1407,6 +1668,8 @@ package lve_tb_pkg;
       int expected, expected_read, status, read_word, polls;
       bit slverr;
       int rdata;
+      int context_index = -1;
+      bit [1:0] taken;
       gate[port] = pause;
       if (traffic_on && pause) repeat (20) @(posedge ctl.clk);
 
@@ -1422,7 +1685,12 @@ package lve_tb_pkg;
                     3'(lve_reg("KEY_PPROT")));
       end
 
+      if (opcode == lve_reg("OP_KEY_LOAD") || opcode == lve_reg("OP_ANNOUNCE")) begin
+        context_index = entry & 32'h100 ? BCAST_CONTEXT : entry & 32'h7F;
+        taken = coverage.taken(port, context_index);
+      end
       expected = lve_model_command(opcode, port, port_id, entry, key, frame, expected_read);
+      if (context_index >= 0) coverage.switches(port, context_index, taken);
       apb.access(1'b1, reg_addr("CMD"), lve_reg_cmd(opcode, port), rdata, slverr);
       lve_log::check(!slverr, $sformatf("CMD write op %0d port %0d", opcode, port), "accepted",
                      "PSLVERR");
@@ -1434,6 +1702,7 @@ package lve_tb_pkg;
                                  lve_log::seed, lve_log::now(), opcode);
       end while (lve_reg_cmd_busy(status));
       result = lve_reg_cmd_result(status);
+      coverage.result_cg.sample(result);
       commands++;
       if (result == lve_reg("RES_OK")) commands_ok++;
       command_done_seen = 1'b1;

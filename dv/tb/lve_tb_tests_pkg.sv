@@ -136,12 +136,16 @@ package lve_tb_tests_pkg;
     virtual task body();
       bring_up($urandom_range(255));
       set_framers(PACE_FULL, 1, 400, 5, 30);
+      for (int pd = 0; pd < 2 * env.ports; pd++) begin
+        env.framers[pd].long_length = 1400;
+        env.framers[pd].max_window = 1400;
+      end
       set_sinks(SINK_RANDOM, 75);
       env.start_traffic();
       for (int port = 0; port < env.ports; port++) begin
         automatic int p = port;
         fork
-          switch_all(p, 1, int'(cycles / 4) / (env.onus_used + 1));
+          switch_all(p, 2, int'(cycles / 4) / (env.onus_used + 1));
         join_none
       end
       wait_cycles(cycles);
@@ -219,6 +223,14 @@ package lve_tb_tests_pkg;
       // short clear and encrypted fragments against the record pool
       set_framers(PACE_FULL, 1, 8, 0, 50);
       wait_cycles(cycles / 2);
+
+      // short holds
+      set_framers(PACE_FULL, 1, 256, 5, 20);
+      for (int port = 0; port < env.ports; port++) begin
+        env.sinks[port].hold_cycles = $urandom_range(63, 8);
+        env.sinks[port].hold_every = 100;
+      end
+      wait_cycles(cycles / 4);
       finish();
 
       class_total(lve_reg("CLASS_DEADLINE"), deadline);

@@ -88,7 +88,7 @@ top_smoke_errors_SIM_ONLY := yes
 # COVERAGE BUILD
 # The smoke build holds one instance of every unit, so its runs reach every
 # line of the RTL at a fraction of the default build's compile time.
-TB_COVERAGE_TESTS := smoke random errors reset backpressure latency load
+TB_COVERAGE_TESTS := smoke random errors reset backpressure latency load contract lost_mark recovery
 
 $(TB_BUILD)/coverage/Vtb: $(TB_SOURCES) $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
 	@mkdir -p $(@D)
@@ -98,12 +98,14 @@ $(TB_BUILD)/coverage/Vtb: $(TB_SOURCES) $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
 	  -CFLAGS "-O2 -I$(abspath include) -I$(abspath dv/model)" -LDFLAGS "-lcrypto" \
 	  > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
 
-# $(call TB_COVERAGE_RUNS,output folder). A failing run leaves no data, so it
-# is reported and the merged figure is taken without it.
+# $(call TB_COVERAGE_RUNS,output folder). Each test runs at the first of its
+# seeds. A failing run leaves no data, so it is reported and the merged figure
+# is taken without it.
 define TB_COVERAGE_RUNS
 @mkdir -p $(1)
-@for test in $(TB_COVERAGE_TESTS); do \
-  if $(TB_BUILD)/coverage/Vtb +verilator+seed+1 $(VERILATOR_RUN_FLAGS) +LVE_TEST=$$test +SEED=1 \
+@for run in $(foreach test,$(TB_COVERAGE_TESTS),$(test):$(firstword $(TB_SEEDS_$(test)))); do \
+  test=$${run%:*}; seed=$${run#*:}; \
+  if $(TB_BUILD)/coverage/Vtb +verilator+seed+$$seed $(VERILATOR_RUN_FLAGS) +LVE_TEST=$$test +SEED=$$seed \
       +CYCLES=20000 +verilator+coverage+file+$(1)/$$test.dat > $(1)/$$test.log 2>&1; \
   then echo "coverage run $$test: pass"; else echo "coverage run $$test: fail ($(1)/$$test.log)"; fi; \
 done
@@ -174,6 +176,24 @@ test-top-contract: $(call TB_DEPS,default)
 
 test-top-lost_mark: $(call TB_DEPS,default)
 	$(call TB_RUN,default,lost_mark,$(TB_SEEDS_lost_mark))
+
+# Result files that a full test-top run must leave, so that a run that never
+# started is counted as a failure and not passed over.
+TB_RESULT = $(foreach seed,$(3),$(TB_BUILD)/results/$(1)-$(2)-sim-$(seed).result)
+TB_EXPECTED_RESULTS := $(TB_BUILD)/results/model-check.result \
+	$(call TB_RESULT,smoke,smoke,$(TB_SEEDS_smoke)) \
+	$(call TB_RESULT,default,random,$(TB_SEEDS_random)) \
+	$(call TB_RESULT,layout,random,$(TB_SEEDS_layout)) \
+	$(call TB_RESULT,default,latency,$(TB_SEEDS_latency)) \
+	$(call TB_RESULT,default,backpressure,$(TB_SEEDS_backpressure)) \
+	$(call TB_RESULT,default,errors,$(TB_SEEDS_errors)) \
+	$(call TB_RESULT,default,reset,$(TB_SEEDS_reset)) \
+	$(call TB_RESULT,default,load,$(TB_SEEDS_load)) \
+	$(call TB_RESULT,default,hold_short,$(TB_SEEDS_hold_short)) \
+	$(call TB_RESULT,default,commands,$(TB_SEEDS_commands)) \
+	$(call TB_RESULT,default,throughput,$(TB_SEEDS_throughput)) \
+	$(call TB_RESULT,default,contract,$(TB_SEEDS_contract)) \
+	$(call TB_RESULT,default,lost_mark,$(TB_SEEDS_lost_mark))
 
 test-top: test-model test-top-smoke test-top-random test-top-layout test-top-latency \
 	test-top-backpressure test-top-errors test-top-reset test-top-load test-top-hold_short \

@@ -1,0 +1,68 @@
+BEGIN {
+    if (groups == "") {
+        groups = "outcome_cg length_cg key_index_cg switch_cg result_cg hold_cg mark_cg"
+    }
+    expected = split(groups, group_list, " ")
+}
+
+/^# SystemC::Coverage/ {
+    next
+}
+
+# Every point is C 'key value pairs' count, with the pairs split by \001 and \002.
+!/^C '.*' [0-9]+$/ {
+    printf "cover points: line %d of %s not understood\n", FNR, FILENAME
+    unparsed++
+    next
+}
+
+{
+    count = $NF
+    text = $0
+    sub(/^C '/, "", text)
+    sub(/' [0-9]+$/, "", text)
+    pairs = split(text, fields, "\001")
+    delete point
+    for (field = 1; field <= pairs; field++) {
+        split(fields[field], pair, "\002")
+        point[pair[1]] = pair[2]
+    }
+    if (point["page"] !~ /^v_covergroup\//) {
+        next
+    }
+    name = point["h"]
+    sub(/^__vlAnonCG_/, "", name)
+    if ("bin_type" in point && point["bin_type"] == "ignore") {
+        ignored[name] = 1
+        next
+    }
+    hits[name] += count
+    split(name, parts, ".")
+    seen_group[parts[1]] = 1
+}
+
+END {
+    if (unparsed > 0) {
+        exit 1
+    }
+    for (index_value = 1; index_value <= expected; index_value++) {
+        if (!(group_list[index_value] in seen_group)) {
+            printf "cover points: covergroup %s has no bins in the data\n", group_list[index_value]
+            failed = 1
+        }
+    }
+    for (name in hits) {
+        bins++
+        if (hits[name] == 0) {
+            printf "cover points: missed %s\n", name
+            missed++
+        }
+    }
+    for (name in ignored) {
+        ignored_bins++
+    }
+    printf "cover points: %d of %d bins hit, %d marked unreachable\n", bins - missed, bins, ignored_bins
+    if (missed > 0 || failed) {
+        exit 1
+    }
+}
