@@ -191,8 +191,6 @@ module lve_ks_sched #(
   end
 
   // DS BACKLOG
-  // Admissions counted in this cycle are already in the next count, so room
-  // for every port to admit one more block is enough margin.
   logic [BACKLOG_W-1:0] backlog_q;
   logic [BACKLOG_W-1:0] backlog_next;
   logic [  TALLY_W-1:0] ds_grants;
