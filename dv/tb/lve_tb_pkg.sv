@@ -372,6 +372,7 @@ package lve_tb_pkg;
     bit                   back_to_back;  // with PACE_LINE, frames and bursts fill every line word
     int                   burst_min = 8;  // fragments per burst in a back-to-back frame
     int                   burst_max = 32;
+    int                   clear_index_faults;  // encrypted US fragments to send with key_index 0
 
     localparam longint unsigned LINE_WORD = 34112;  // 533 MHz over 156.25 M words per second
 
@@ -533,6 +534,15 @@ package lve_tb_pkg;
       packet.user = desc;
     endfunction
 
+    // Key index 0 on an encrypted port ID, which US refuses as a key error. There is no fault
+    // kind for it, so a probe that follows names the fault FAULT_NONE.
+    function void clear_index(lve_packet packet);
+      lve_desc_t desc = packet.user;
+      desc.key_index = 2'd0;
+      packet.user = desc;
+      clear_index_faults--;
+    endfunction
+
     // Fault kinds that need a long fragment or a particular direction.
     function bit fault_fits(fault_e kind, int length, bit encrypted);
       case (kind)
@@ -565,6 +575,12 @@ package lve_tb_pkg;
       if (pending != FAULT_NONE) begin
         apply_fault(packet, pending);
         last_fault = pending;
+        probe_next_fragment = probes;
+        fault_in_frame = 1'b1;
+        env.faults_injected++;
+      end else if (clear_index_faults > 0 && dir == 1 && key_index != 0 && !mark_fault) begin
+        clear_index(packet);
+        last_fault = FAULT_NONE;
         probe_next_fragment = probes;
         fault_in_frame = 1'b1;
         env.faults_injected++;
