@@ -940,6 +940,203 @@ package lve_tb_tests_pkg;
     endtask
   endclass
 
+  // US DROP POLICY
+  class lve_test_us_drop extends lve_test;
+    localparam int PHASE = 0;
+    localparam int STEP = 1;
+
+    int              rounds = 2;
+    int              header;
+    int              key;
+    int              reuse;
+    int              classes[3];
+    longint unsigned start_frags[2][PD_COUNT][16];
+    longint unsigned start_bytes[2][PD_COUNT][16];
+    longint unsigned start_beats[2][PD_COUNT][16];
+
+    function new(lve_env env);
+      super.new(env);
+      cycles = 3000;
+      header = lve_reg("CLASS_HEADER");
+      key = lve_reg("CLASS_KEY");
+      reuse = lve_reg("CLASS_REUSE");
+      classes = '{header, key, reuse};
+    endfunction
+
+    // Faults go to the US of the even ports only, so the odd ports carry clean traffic.
+    function bit faulted(int pd);
+      return pd % 2 == 1 && (pd / 2) % 2 == 0;
+    endfunction
+
+    function void snapshot(int which);
+      for (int pd = 0; pd < 2 * env.ports; pd++)
+        for (int cls = 0; cls < lve_reg("CLASSES"); cls++) begin
+          lve_model_counter(pd / 2, pd % 2, cls, start_frags[which][pd][cls],
+                            start_bytes[which][pd][cls]);
+          start_beats[which][pd][cls] = env.scoreboard.dropped_by_class[pd][cls];
+        end
+    endfunction
+
+    // Fragments and bytes the model counted, and beats it dropped, since a snapshot.
+    function void delta(int which, int pd, int cls, output longint unsigned frags,
+                        output longint unsigned bytes, output longint unsigned beats);
+      longint unsigned now_frags, now_bytes;
+      lve_model_counter(pd / 2, pd % 2, cls, now_frags, now_bytes);
+      frags = now_frags - start_frags[which][pd][cls];
+      bytes = now_bytes - start_bytes[which][pd][cls];
+      beats = env.scoreboard.dropped_by_class[pd][cls] - start_beats[which][pd][cls];
+    endfunction
+
+    // A dropped fragment leaves all its bytes in its class, a flagged one none. A negative
+    // count asks for at least one fragment.
+    function void expect_outcome(int which, int pd, int cls, bit drop, string what,
+                                 int count = -1);
+      longint unsigned frags, bytes, beats;
+      string where = $sformatf("port %0d US %s, class %0d", pd / 2, what, cls);
+      delta(which, pd, cls, frags, bytes, beats);
+      if (count >= 0) lve_log::check_value({where, " fragments"}, count, frags);
+      else lve_log::check(frags > 0, {where, " fragments"}, "some", "none");
+      if (drop) begin
+        lve_log::check(bytes > 0, {where, " bytes dropped"}, "some", "none");
+        lve_log::check(beats > 0, {where, " beats dropped"}, "some", "none");
+      end else begin
+        lve_log::check_value({where, " bytes dropped"}, 0, bytes);
+        lve_log::check_value({where, " beats dropped"}, 0, beats);
+      end
+    endfunction
+
+    function bit settled(int pd);
+      lve_framer framer = env.framers[pd];
+      return framer.faults.size() == 0 && framer.clear_index_faults == 0 &&
+             !framer.probe_next_fragment;
+    endfunction
+
+    // One fault on every faulted US, and the class its fragment must be counted under.
+    // FAULT_NONE stands for key index 0 on an encrypted port ID.
+    task step(fault_e kind, int cls, bit drop, string what);
+      snapshot(STEP);
+      for (int pd = 0; pd < 2 * env.ports; pd++) begin
+        if (!faulted(pd)) continue;
+        if (kind == FAULT_NONE) env.framers[pd].clear_index_faults++;
+        else env.framers[pd].faults.push_back(kind);
+      end
+      for (int pd = 0; pd < 2 * env.ports; pd++)
+        while (faulted(pd) && !settled(pd)) wait_cycles(1);
+      wait_cycles(4);
+      for (int pd = 0; pd < 2 * env.ports; pd++)
+        if (faulted(pd)) expect_outcome(STEP, pd, cls, drop, what, 1);
+    endtask
+
+    // The framer steps its count back by three, so the next two confirmed frames repeat
+    // counts that the unchanged keys have already used.
+    task restart(bit drop);
+      env.wait_faults_done();
+      snapshot(STEP);
+      for (int pd = 0; pd < 2 * env.ports; pd++)
+        if (faulted(pd)) env.framers[pd].faults.push_back(FAULT_RESTART);
+      for (int pd = 0; pd < 2 * env.ports; pd++)
+        while (faulted(pd) && env.framers[pd].faults.size() != 0) wait_cycles(1);
+      wait_cycles(4 * env.frame_cycles);
+      for (int pd = 0; pd < 2 * env.ports; pd++)
+        if (faulted(pd)) expect_outcome(STEP, pd, reuse, drop, "replayed frame counts");
+    endtask
+
+    // Every port stops at a packet boundary and its outputs drain, so that the counters are
+    // whole and a policy write falls between fragments.
+    task pause();
+      int waited = 0;
+      bit busy;
+      for (int port = 0; port < env.ports; port++) env.gate[port] = 1'b1;
+      do begin
+        wait_cycles(1);
+        waited++;
+        busy = env.scoreboard.pending() > 0;
+        for (int pd = 0; pd < 2 * env.ports; pd++) busy |= env.coverage.in_packet[pd];
+      end while (busy && waited < 20000);
+      wait_cycles(env.latency + 16);
+      lve_log::check(env.scoreboard.pending() == 0, "outputs drained at the pause",
+                     "no beat left", $sformatf("%0d beats left", env.scoreboard.pending()));
+    endtask
+
+    task resume();
+      for (int port = 0; port < env.ports; port++) env.gate[port] = 1'b0;
+    endtask
+
+    task set_policy(int bits);
+      int value;
+      env.policy = bits & lve_reg("US_POLICY_MASK");
+      env.apb.write(reg_addr("US_POLICY"), env.policy);
+      env.apb.read(reg_addr("US_POLICY"), value);
+      lve_log::check_value("US_POLICY read back", env.policy, 32'(value));
+    endtask
+
+    // The design's counters are compared with the model's mid-run, which also checks rule 3.
+    task phase(bit drop);
+      string name = drop ? "drop" : "flag";
+      int irq_expected;
+      snapshot(PHASE);
+      for (int round = 0; round < rounds; round++) begin
+        step(FAULT_HEADER, header, drop, "header error");
+        step(FAULT_KEY_INDEX_3, key, drop, "key index 3");
+        step(FAULT_EMPTY_SLOT, key, drop, "empty slot B");
+        step(FAULT_NONE, key, drop, "key index 0 on an encrypted port ID");
+      end
+      restart(drop);
+      pause();
+      env.check_counters(irq_expected);
+
+      for (int pd = 0; pd < 2 * env.ports; pd++) begin
+        longint unsigned frags, bytes, beats;
+        string where = $sformatf("%s phase, port %0d %s", name, pd / 2, pd % 2 ? "US" : "DS");
+        string counts = "";
+        delta(PHASE, pd, 0, frags, bytes, beats);
+        lve_log::check(frags > 0, {where, " clean fragments"}, "some", "none");
+        if (!faulted(pd)) begin
+          foreach (classes[index]) begin
+            delta(PHASE, pd, classes[index], frags, bytes, beats);
+            lve_log::check_value($sformatf("%s class %0d fragments", where, classes[index]), 0,
+                                 frags);
+          end
+          continue;
+        end
+
+        expect_outcome(PHASE, pd, header, drop, {name, " phase"}, rounds);
+        expect_outcome(PHASE, pd, key, drop, {name, " phase"}, 3 * rounds);
+        expect_outcome(PHASE, pd, reuse, drop, {name, " phase"});
+        foreach (classes[index]) begin
+          delta(PHASE, pd, classes[index], frags, bytes, beats);
+          counts = {counts, $sformatf(", class %0d: %0d fragments %0d bytes", classes[index],
+                                      frags, bytes)};
+        end
+        lve_log::note({where, counts});
+      end
+    endtask
+
+    virtual task body();
+      int concerned = (1 << header) | (1 << key) | (1 << reuse);
+      int others = $urandom_range(255) & ~concerned;
+      env.frame_cycles = 900;
+      bring_up(others | concerned);
+      set_framers(PACE_FULL, 1, 300, 5, 20);
+      set_sinks(SINK_RANDOM, 80);
+      env.start_traffic();
+      wait_all_confirmed();
+
+      phase(1'b1);
+      set_policy(others);
+      resume();
+      phase(1'b0);
+      resume();
+
+      wait_cycles(cycles);
+      finish();
+      lve_log::check(env.scoreboard.probes_recovered > 0 && env.scoreboard.probes_missed == 0,
+                     "clean fragment after each fault", "every probe clean",
+                     $sformatf("%0d recovered, %0d missed", env.scoreboard.probes_recovered,
+                               env.scoreboard.probes_missed));
+    endtask
+  endclass
+
   function automatic lve_test lve_test_factory(string name, lve_env env);
     lve_test_smoke        smoke;
     lve_test_random       random;
@@ -954,6 +1151,7 @@ package lve_tb_tests_pkg;
     lve_test_throughput   throughput;
     lve_test_contract     contract;
     lve_test_lost_mark    lost_mark;
+    lve_test_us_drop      us_drop;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -1006,6 +1204,10 @@ package lve_tb_tests_pkg;
       "lost_mark": begin
         lost_mark = new(env);
         return lost_mark;
+      end
+      "us_drop": begin
+        us_drop = new(env);
+        return us_drop;
       end
       default: return null;
     endcase
