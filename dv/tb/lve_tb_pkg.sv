@@ -764,9 +764,12 @@ package lve_tb_pkg;
         bins us_flagged_port_id = {US | FLAGGED << 4 | 5};
         bins us_flagged_key = {US | FLAGGED << 4 | 6};
         bins us_flagged_reuse = {US | FLAGGED << 4 | 7};
+        bins us_dropped_header = {US | DROPPED << 4 | 1};
         bins us_dropped_descriptor = {US | DROPPED << 4 | 2};
         bins us_dropped_frame = {US | DROPPED << 4 | 3};
         bins us_dropped_port_id = {US | DROPPED << 4 | 5};
+        bins us_dropped_key = {US | DROPPED << 4 | 6};
+        bins us_dropped_reuse = {US | DROPPED << 4 | 7};
         bins us_cut_length = {US | CUT << 4 | 8};
         bins us_dropped_contract = {US | DROPPED << 4 | 9};
         bins us_cut_contract = {US | CUT << 4 | 9};
@@ -776,9 +779,6 @@ package lve_tb_pkg;
         ignore_bins ds_contract_init = {DROPPED << 4 | 9, CUT << 4 | 9, DROPPED << 4 | 11};
         ignore_bins ds_deadline = {DROPPED << 4 | 10, CUT << 4 | 10};
         ignore_bins us_burst = {US | FLAGGED << 4 | 4, US | DROPPED << 4 | 4};
-        ignore_bins us_dropped_header = {US | DROPPED << 4 | 1};
-        ignore_bins us_dropped_key = {US | DROPPED << 4 | 6};
-        ignore_bins us_dropped_reuse = {US | DROPPED << 4 | 7};
         ignore_bins us_deadline = {US | DROPPED << 4 | 10, US | CUT << 4 | 10};
       }
     endgroup
