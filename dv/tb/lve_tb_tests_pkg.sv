@@ -909,27 +909,73 @@ package lve_tb_tests_pkg;
 
   // LOST FRAME MARKS
   class lve_test_lost_mark extends lve_test;
+    int rounds = 4;
+    int losses_set;
+
     function new(lve_env env);
       super.new(env);
       cycles = 8000;
     endfunction
 
+    task wait_frame_start(lve_framer framer);
+      longint unsigned count = framer.frame_count;
+      while (framer.frame_count == count) wait_cycles(1);
+    endtask
+
+    // A frame whose mark is lost keeps the fragment end of the frame before it, so its
+    // fragments fail the descriptor check until one starts past that end. The frame before
+    // the loss therefore carries only short fragments near offset 0, and the lost frame
+    // fragments of at least 32 bytes, so that a later one reaches the frame check.
+    task lose_mark(int pd);
+      lve_framer framer = env.framers[pd];
+
+      // short frames from the next frame start on
+      wait_frame_start(framer);
+      framer.fragments_per_frame = 1;
+      framer.min_length = 1;
+      framer.max_length = 8;
+      framer.max_window = 64;
+
+      // hold the frame after the first whole short frame until it is done
+      wait_frame_start(framer);
+      framer.hold = 1'b1;
+      while (lve_log::now() < framer.next_frame + 8 || env.sent[pd].size() != 0 ||
+             env.coverage.in_packet[pd])
+        wait_cycles(1);
+
+      framer.fragments_per_frame = 0;
+      framer.min_length = 32;
+      framer.max_length = 200;
+      framer.max_window = 600;
+      framer.faults.push_back(FAULT_MARK_LOST);
+      framer.hold = 1'b0;
+      losses_set++;
+    endtask
+
     virtual task body();
       env.frame_cycles = 700;
       bring_up(8'b0000_1000);
-      set_framers(PACE_FULL, 1, 200, 5, 20);
+      set_framers(PACE_FULL, 32, 200, 5, 20);
       set_sinks(SINK_RANDOM, 85);
       env.start_traffic();
       wait_all_confirmed();
-      repeat (4) begin
-        for (int pd = 0; pd < 2 * env.ports; pd++) env.framers[pd].faults.push_back(FAULT_MARK_LOST);
-        wait_cycles(3 * env.frame_cycles);
+      for (int round = 1; round <= rounds; round++) begin
+        for (int pd = 0; pd < 2 * env.ports; pd++) begin
+          automatic int index = pd;
+          fork
+            lose_mark(index);
+          join_none
+        end
+        while (losses_set < round * 2 * env.ports) wait_cycles(1);
+        wait_cycles(2 * env.frame_cycles);
       end
       env.wait_faults_done();
       wait_cycles(2 * env.frame_cycles);
       finish();
-      lve_log::check(env.scoreboard.lost_frame_errors > 0, "frame errors after a lost mark",
-                     "some", "none");
+      lve_log::check(env.scoreboard.lost_frame_errors >= rounds * 2 * env.ports,
+                     "frame errors after a lost mark",
+                     $sformatf("at least %0d", rounds * 2 * env.ports),
+                     $sformatf("%0d", env.scoreboard.lost_frame_errors));
       lve_log::check(env.scoreboard.probes_recovered > 0 && env.scoreboard.probes_missed == 0,
                      "clean from the next mark", "every probe clean",
                      $sformatf("%0d recovered, %0d missed", env.scoreboard.probes_recovered,

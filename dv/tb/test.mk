@@ -29,7 +29,7 @@ TB_SEEDS_hold_short := 4
 TB_SEEDS_commands := 5
 TB_SEEDS_throughput := 6
 TB_SEEDS_contract := 8
-TB_SEEDS_lost_mark := 9
+TB_SEEDS_lost_mark := 1 9
 
 .PHONY: test-model test-top test-top-smoke test-top-random test-top-layout test-top-latency \
 	test-top-backpressure test-top-errors test-top-reset test-top-load test-top-hold_short \
