@@ -986,6 +986,174 @@ package lve_tb_tests_pkg;
     endtask
   endclass
 
+  // FULL CLASSIFIER
+  class lve_test_table_full extends lve_test;
+    localparam int CAPACITY = CLS_WAYS * 2 * LVE_CFG_DEFAULT.cls_rows + LVE_CFG_DEFAULT.stash;
+    localparam int READ_STASH = 1 << 18;  // CMD_READ: entry is in the stash
+
+    int              port;
+    bit              fill_member[int];
+    bit              fill_seen[int];
+    longint unsigned fill_fragments;
+    int              full_results;
+    int              inserts;
+    int              insert_limit = 8000;
+    int              deletes = 24;
+
+    function new(lve_env env);
+      super.new(env);
+      cycles = 4000;
+      cycle_limit = 64'd3_000_000;
+    endfunction
+
+    // Input fragments of the fill port that carry a port ID this test inserted.
+    task watch();
+      bit in_packet[2];
+      virtual lve_stream_if vif;
+      forever begin
+        @(posedge env.ctl.clk);
+        for (int dir = 0; dir < 2; dir++) begin
+          if (dir == 0) vif = env.ds_in;
+          else vif = env.us_in;
+          if (!env.live || !vif.tvalid[port] || (dir == 0 && !vif.tready[port])) continue;
+          if (!in_packet[dir] && vif.tkeep[port] != 0 &&
+              fill_member.exists(int'(vif.tuser[port][15:0]))) begin
+            fill_fragments++;
+            fill_seen[int'(vif.tuser[port][15:0])] = 1'b1;
+          end
+          in_packet[dir] = !vif.tlast[port];
+        end
+      end
+    endtask
+
+    function void add(int port_id, int onu, bit bcast, bit encrypt);
+      env.shadow[port][port_id] = '{onu, bcast, encrypt};
+      env.pid_list[port].push_back(port_id);
+      fill_member[port_id] = 1'b1;
+    endfunction
+
+    // Traffic is not paused: no fragment carries the new port ID before the insert is done.
+    task insert(int port_id, int onu, bit bcast, bit encrypt, output int result,
+                input int expect_result = -1);
+      env.command(lve_reg("OP_INSERT"), port, port_id, lve_reg_entry(onu, bcast, encrypt, 0), '0,
+                  0, result, expect_result, 1'b0);
+      inserts++;
+      if (result == lve_reg("RES_OK")) add(port_id, onu, bcast, encrypt);
+      if (result == lve_reg("RES_FULL")) full_results++;
+    endtask
+
+    task insert_new(output int result, input int expect_result = -1);
+      insert(env.unknown_pid(port), $urandom_range(env.onus_used - 1), $urandom_range(63) == 0,
+             $urandom_range(99) < 80, result, expect_result);
+    endtask
+
+    task fill();
+      int result;
+      while (env.shadow[port].size() < CAPACITY && inserts < insert_limit) begin
+        insert_new(result);
+        if (result == lve_reg("RES_FULL") && full_results == 1)
+          lve_log::note($sformatf("first full result after %0d entries", env.shadow[port].size()));
+      end
+      lve_log::check_value($sformatf("port %0d entries after %0d inserts", port, inserts), CAPACITY,
+                           env.shadow[port].size());
+    endtask
+
+    function int pick_inserted();
+      int port_ids[$];
+      foreach (fill_member[port_id]) port_ids.push_back(port_id);
+      return port_ids[$urandom_range(port_ids.size() - 1)];
+    endfunction
+
+    // Every entry read back against the model, which also gives its way, row or stash entry.
+    task read_all(output int stash_ids[$]);
+      int result, word;
+      stash_ids.delete();
+      foreach (env.pid_list[port][index]) begin
+        int port_id = env.pid_list[port][index];
+        env.command(lve_reg("OP_READ"), port, port_id, 0, '0, 0, result, lve_reg("RES_OK"), 1'b0);
+        env.apb.read(reg_addr("CMD_READ"), word);
+        if (word & READ_STASH) stash_ids.push_back(port_id);
+      end
+    endtask
+
+    // The framers stop picking the port ID first. The command pauses the port, so that no
+    // fragment meets it in the window where their order is free.
+    task remove(int port_id);
+      int result;
+      foreach (env.pid_list[port][index])
+        if (env.pid_list[port][index] == port_id) begin
+          env.pid_list[port].delete(index);
+          break;
+        end
+      env.shadow[port].delete(port_id);
+      fill_member.delete(port_id);
+      env.command(lve_reg("OP_DELETE"), port, port_id, 0, '0, 0, result, lve_reg("RES_OK"));
+    endtask
+
+    virtual task body();
+      int stash_ids[$];
+      int victims[$];
+      shadow_entry_t victim_entries[$];
+      int result, fulls_before;
+
+      port = $urandom_range(env.ports - 1);
+      bring_up(0);
+      set_framers(PACE_FULL, 1, 200, 5, 20);
+      set_sinks(SINK_RANDOM, 85);
+      fork
+        watch();
+      join_none
+      env.start_traffic();
+      wait_all_confirmed();
+
+      // fill, then refusals once every entry is taken
+      fill();
+      repeat (8) insert_new(result, lve_reg("RES_FULL"));
+      read_all(stash_ids);
+      lve_log::check_value("entries in the stash of the full classifier", LVE_CFG_DEFAULT.stash,
+                           stash_ids.size());
+
+      // delete stash and row entries
+      for (int index = 0; index < 2 && index < stash_ids.size(); index++)
+        victims.push_back(stash_ids[index]);
+      while (victims.size() < deletes) begin
+        int port_id = pick_inserted();
+        bit chosen = 1'b0;
+        foreach (victims[index]) chosen |= victims[index] == port_id;
+        if (!chosen) victims.push_back(port_id);
+      end
+      foreach (victims[index]) begin
+        victim_entries.push_back(env.shadow[port][victims[index]]);
+        remove(victims[index]);
+      end
+      begin
+        int missing;
+        env.command(lve_reg("OP_READ"), port, victims[0], 0, '0, 0, missing,
+                    lve_reg("RES_MISSING"), 1'b0);
+      end
+
+      // new port IDs until the table refuses again, then the deleted ones
+      fulls_before = full_results;
+      while (full_results < fulls_before + 8 && inserts < insert_limit) insert_new(result);
+      foreach (victims[index])
+        insert(victims[index], victim_entries[index].onu, victim_entries[index].bcast,
+               victim_entries[index].encrypt, result);
+      lve_log::check(full_results >= fulls_before + 8, "full results after the deletes",
+                     "at least 8", $sformatf("%0d", full_results - fulls_before));
+      read_all(stash_ids);
+
+      wait_cycles(cycles);
+      finish();
+      lve_log::check(full_results > 0, "table-full results", "some", "none");
+      lve_log::check(fill_seen.size() >= 100, "inserted port IDs carried by traffic on the fill port",
+                     "at least 100", $sformatf("%0d", fill_seen.size()));
+      lve_log::note($sformatf("port %0d: %0d inserts, %0d refused as full, %0d entries at the end",
+                              port, inserts, full_results, env.shadow[port].size()));
+      lve_log::note($sformatf("port %0d: %0d fragments on %0d inserted port IDs", port,
+                              fill_fragments, fill_seen.size()));
+    endtask
+  endclass
+
   function automatic lve_test lve_test_factory(string name, lve_env env);
     lve_test_smoke        smoke;
     lve_test_random       random;
@@ -1000,6 +1168,7 @@ package lve_tb_tests_pkg;
     lve_test_throughput   throughput;
     lve_test_contract     contract;
     lve_test_lost_mark    lost_mark;
+    lve_test_table_full   table_full;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -1052,6 +1221,10 @@ package lve_tb_tests_pkg;
       "lost_mark": begin
         lost_mark = new(env);
         return lost_mark;
+      end
+      "table_full": begin
+        table_full = new(env);
+        return table_full;
       end
       default: return null;
     endcase
