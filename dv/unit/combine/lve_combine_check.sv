@@ -549,6 +549,7 @@ module lve_combine_check #(
       fail($sformatf("%0d ring credits of %0d", ring_credits, RING_DEPTH));
     else checks_o++;
     if (DOWNSTREAM && held < 1000) fail($sformatf("only %0d beats were held by the sink", held));
+    if (!kind_counts.exists("ERR_DEADLINE")) fail("no fragment missed a keystream deadline");
     foreach (kind_counts[name])
     $display("%s %s: %0d", DOWNSTREAM ? "DS" : "US", name, kind_counts[name]);
     done_o = 1'b1;
