@@ -755,6 +755,9 @@ package lve_tb_pkg;
         bins us_dropped_contract = {US | DROPPED << 4 | 9};
         bins us_cut_contract = {US | CUT << 4 | 9};
         bins us_dropped_init = {US | DROPPED << 4 | 11};
+        // DS drops instead of flagging and has no burst check, and its TREADY keeps out the
+        // contract and init classes. No keystream block misses its deadline while the rate
+        // contract holds, so the combine unit test checks the deadline outcomes.
         ignore_bins ds_flagged = {[FLAGGED << 4 : (FLAGGED << 4) + 15]};
         ignore_bins ds_dropped_burst = {DROPPED << 4 | 4};
         ignore_bins ds_contract_init = {DROPPED << 4 | 9, CUT << 4 | 9, DROPPED << 4 | 11};
@@ -791,7 +794,7 @@ package lve_tb_pkg;
         bins ds_slot_a = {1};
         bins ds_slot_b = {2};
         bins us_index[] = {[4:7]};
-        ignore_bins ds_reserved = {3};
+        ignore_bins ds_reserved = {3};  // DS uses slot A or B
       }
     endgroup
 
@@ -812,6 +815,7 @@ package lve_tb_pkg;
       option.per_instance = 1;
       result: coverpoint result {
         bins ok = {0};
+        bins full = {1};
         bins duplicate = {2};
         bins missing = {3};
         bins in_use = {4};
@@ -824,8 +828,7 @@ package lve_tb_pkg;
         bins half = {12};
         bins switch_grace = {13};
         bins bad_argument = {14};
-        ignore_bins full = {1};
-        ignore_bins zeroizing = {7};
+        ignore_bins zeroizing = {7};  // zeroize stays busy until its sweep ends
       }
     endgroup
 

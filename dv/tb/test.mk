@@ -90,7 +90,8 @@ top_smoke_errors_SIM_ONLY := yes
 # COVERAGE BUILD
 # The smoke build holds one instance of every unit, so its runs reach every
 # line of the RTL at a fraction of the default build's compile time.
-TB_COVERAGE_TESTS := smoke random errors reset backpressure latency load contract lost_mark recovery
+TB_COVERAGE_TESTS := smoke random errors reset backpressure latency load contract lost_mark recovery \
+	table_full
 
 $(TB_BUILD)/coverage/Vtb: $(TB_SOURCES) $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
 	@mkdir -p $(@D)
