@@ -71,11 +71,28 @@ hold_short    1 to 8 byte fragments under long holds                       no
 commands      reads, modifies and refused key loads under full traffic     no
 throughput    1,024-byte DS fragments with no TREADY stall                 no
 contract      US beats every cycle, drops and cuts for the contract        yes
-lost_mark     lost frame marks and the skip-candidate confirmation         yes
+lost_mark     lost frame marks and the skip-candidate confirmation, a      yes
+              frame error after every lost mark
 recovery      random faults, each followed by a probe that must pass       yes
+table_full    one port's classifier filled to its 2,056 entries under      yes
+              traffic, refused inserts, every entry read back, deletes
+              and inserts until full again
 ============  ===========================================================  ========
 
 ``make load`` and ``make recovery`` run the last two at length outside CI.
+
+``table_full`` inserts random port IDs on one port until all 2,056 entries are
+taken, which needs 3,000 to 4,000 inserts, and then reads back every entry.
+With the reads, deletes and refused inserts it issues about 7,500 commands and
+runs for about 130,000 cycles. That takes at most about a minute on the
+default build in the simulator, and about 20 seconds on the smoke build in
+Verilator. The model decides every result, and the test requires table-full
+results both before and after the deletes.
+
+In ``lost_mark`` the frame before each lost mark carries only short fragments
+near offset 0. The lost frame keeps the fragment end of that frame, so its
+first fragment fails the descriptor check and the later ones reach the frame
+check. The test requires a frame error for every lost mark.
 
 Unit tests
 ----------
@@ -85,6 +102,14 @@ Verilator (``make test``): ``lve_ram`` and ``lve_fifo``, the AES S-box and
 pipeline against FIPS-197 and OpenSSL, the classifier, ``lve_combine``,
 ``lve_err_stats``, ``lve_intake``, ``lve_ks_sched``, ``lve_port_ctrl`` and the
 self-test.
+
+Keystream deadline misses are covered by unit tests, because the top level
+meets every deadline while the rate contract holds. The combine test delivers
+some keystream blocks late in both directions and, in US, discards some. It
+checks the null terminator with class deadline, the drop of a fragment whose
+first block is missing and the statistics event, and fails if no fragment of a
+direction missed its deadline. The scheduler test requires every late US
+request to be discarded.
 
 Proofs, models and mutants
 --------------------------
@@ -121,14 +146,15 @@ key_index_cg  key_index on the last beat of every output       DS 0, 1, 2 and US
               fragment                                                                                  (US 3, flagged)
 switch_cg     a taken bit that rises in the model across one   DS and US, unicast and broadcast         random
               fragment or command, crossed with the kind
-result_cg     CMD_STATUS result of every command               every code but 1 and 7                   errors, smoke (ok)
+result_cg     CMD_STATUS result of every command               every code but 7                         errors, smoke (ok),
+                                                                                                        table_full (full)
 hold_cg       cycles a DS output beat waited with TREADY low   0, 1-7, 8-63, 64 and more                backpressure
 mark_cg       frame mark kind from the model's confirmed       confirmed, unconfirmed, skip-candidate   errors, lost_mark
               count, crossed with the direction                confirmed
 ============  ===============================================  =======================================  =========================
 
-The following bins are ``ignore_bins``, because no current test can reach
-them.
+The following bins are ``ignore_bins``, because the design cannot reach them
+at the top level.
 
 ======================================  ===================================================================
 bin                                     reason
@@ -137,11 +163,11 @@ ds_flagged                              DS drops every fragment with a class
 ds_dropped_burst, us_burst              burst checks are US only, and no test sends a US fragment outside
                                         its burst window or for another ONU
 ds_contract_init                        DS has TREADY, and its input is closed until the engine is ready
-ds_deadline, us_deadline                no test misses a keystream deadline, and most tests require none
+ds_deadline, us_deadline                every block meets its deadline while the rate contract holds. The
+                                        combine unit test reaches a miss in each direction
 us_dropped_header, us_dropped_key,      the tests that inject these faults flag their class, and the tests
 us_dropped_reuse                        that drop it inject none
 ds_reserved                             DS never uses key_index 3
-full                                    no test fills the 2,056 entries of a classifier
 zeroizing                               zeroize holds the command until its sweep ends, and commands run
                                         one at a time
 ======================================  ===================================================================
