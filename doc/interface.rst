@@ -124,15 +124,15 @@ Marks
 A frame mark starts a frame and a burst mark (US only) opens a burst within
 the current frame.
 
-=====  ==========  ==========================================
-bits   frame mark  burst mark
-=====  ==========  ==========================================
-63     0           1
+=====  ===========  ==========================================
+bits   frame mark   burst mark
+=====  ===========  ==========================================
+63     0            1
 47:0   frame count
-17:0               burst offset, bytes
-35:18              burst length, bytes
-42:36              ONU that owns the burst
-=====  ==========  ==========================================
+17:0                burst offset, bytes
+35:18               burst length, bytes
+42:36               ONU that owns the burst
+=====  ===========  ==========================================
 
 Other bits are zero. A burst mark on a DS input is a descriptor fault of the
 mark and is passed on unchanged with no other effect.
@@ -144,7 +144,8 @@ The output carries the same packets, in order, at the same latency, except
 that dropped fragments never appear.
 
 * Every beat of an output fragment carries the descriptor in TUSER[55:0], with
-  key_index replaced by the index used. TUSER[60:56] is zero except on the last
+  key_index replaced by the index used. A flagged US fragment uses no key and
+  keeps the key_index it arrived with. TUSER[60:56] is zero except on the last
   beat, where err and err_class report the fragment's class.
 * TKEEP is the input TKEEP of the beat. Output TDATA bytes outside TKEEP are zero.
 * A mark leaves with TUSER as received (reserved bits zero), TDATA zero.
@@ -436,7 +437,7 @@ offset  name             type  fields
 0x040   CMD_FRAME_LO     RW    switch frame [31:0]
 0x044   CMD_FRAME_HI     RW    switch frame [47:32] in [15:0]
 0x048   CMD_READ         RO    classifier read: [6:0] ONU, [8] broadcast, [9] encrypt, [10] valid,
-                               [17:16] way, [18] in stash, [31:24] row or stash entry
+                               [17:16] way (0 in the stash), [18] in stash, [31:24] row or stash entry
 0x050   KEY0 to KEY3     WO    key bytes 4n to 4n+3, byte 4n in [31:24]; privileged secure access only
 0x060   SNAP             WO    any write copies the cycle counter and pipeline counters at once
 0x064   SNAP_CYCLES_LO   RO    cycles since reset [31:0]
@@ -450,6 +451,12 @@ offset  name             type  fields
 0x0AC   CNT_BYTES_LO     RO    bytes [31:0]
 0x0B0   CNT_BYTES_HI     RO    [15:0] bytes [47:32]
 ======  ===============  ====  =======================================================================
+
+A US_POLICY write applies to every fragment decided after it. A fragment is
+decided within 16 cycles of its first input beat, so one whose first beat
+arrives 16 or more cycles after the write's access phase takes the new
+setting, and one whose first beat arrived earlier may take either. Software
+that needs a clean boundary changes the policy while the US inputs are idle.
 
 A KEY write without PPROT[0] set (privileged) and PPROT[1] clear (secure)
 ends with PSLVERR. The key registers clear when a key load completes. Pipeline
