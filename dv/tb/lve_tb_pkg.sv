@@ -373,6 +373,38 @@ package lve_tb_pkg;
     int                   burst_min = 8;  // fragments per burst in a back-to-back frame
     int                   burst_max = 32;
 
+    // US burst errors. The framer follows the burst rules itself and counts every fragment
+    // under the class it means it to get, so that the model can be checked against them.
+    typedef enum int {
+      BURST_CLEAN,
+      BURST_NONE_OPEN,   // fragment before the first burst mark of the frame
+      BURST_EARLY,       // first fragment before the window
+      BURST_LATE,        // one more fragment after the window
+      BURST_TRUNCATED,   // last fragment runs past the window
+      BURST_FOREIGN,     // one fragment of another ONU, the broadcast context or no entry
+      BURST_OVERLAP,     // window starts inside the previous good one
+      BURST_PAST_FRAME   // window ends past the frame
+    } burst_e;
+    localparam int BURST_KINDS = 8;
+
+    int                   burst_fault_percent;  // nonzero sends US frames from burst_frame
+    int                   burst_kinds[BURST_KINDS];
+    int                   cut_then_other;  // truncated bursts followed by another ONU's clean fragment
+    int                   reopened;        // clean bursts from the end of a good window in a bad one
+    int                   foreign_broadcast;
+    int                   unknown_pids;
+    int                   burst_flagged;
+    int                   burst_dropped;
+    longint unsigned      intended_frags[NUM_CLASSES];
+    longint unsigned      intended_bytes[NUM_CLASSES];
+    bit                   frame_confirmed;
+    bit                   window_open;
+    int                   window_start;
+    int                   window_end;
+    int                   window_owner;
+    int                   good_end;      // end of the last good window of the frame
+    int                   frame_cursor;  // lowest offset of the next fragment
+
     localparam longint unsigned LINE_WORD = 34112;  // 533 MHz over 156.25 M words per second
 
     function new(lve_env env, virtual lve_stream_if vif, int port, int dir);
@@ -681,6 +713,210 @@ package lve_tb_pkg;
       end
     endtask
 
+    // BURST ERRORS
+    function int intended_class(int port_id, int offset, int length);
+      shadow_entry_t entry;
+      if (!frame_confirmed) return int'(ERR_FRAME);
+      if (!window_open || offset < window_start || offset + length > window_end)
+        return int'(ERR_BURST);
+      if (!env.shadow[port].exists(port_id)) return int'(ERR_PORT_ID);
+      entry = env.shadow[port][port_id];
+      if (entry.bcast || entry.onu != window_owner) return int'(ERR_BURST);
+      return int'(ERR_NONE);
+    endfunction
+
+    // A broadcast entry also holds an ONU field, and only a burst of that ONU tells the
+    // broadcast rule apart from the other-ONU rule.
+    function int broadcast_onu();
+      for (int index = 0; index < env.pid_list[port].size(); index++) begin
+        shadow_entry_t entry = env.shadow[port][env.pid_list[port][index]];
+        if (entry.bcast) return entry.onu;
+      end
+      return -1;
+    endfunction
+
+    // Another ONU's port ID, mostly a broadcast one whose ONU field is the owner, and now and
+    // then one missing from the classifier.
+    function int foreign_pid(int onu);
+      int others[$];
+      int broadcast[$];
+      if ($urandom_range(4) == 0) begin
+        unknown_pids++;
+        return env.unknown_pid(port);
+      end
+      for (int index = 0; index < env.pid_list[port].size(); index++) begin
+        int port_id = env.pid_list[port][index];
+        shadow_entry_t entry = env.shadow[port][port_id];
+        if (entry.bcast && entry.onu == onu) broadcast.push_back(port_id);
+        else if (entry.bcast || entry.onu != onu) others.push_back(port_id);
+      end
+      if (broadcast.size() > 0 && (others.size() == 0 || $urandom_range(3) != 0)) begin
+        foreign_broadcast++;
+        return broadcast[$urandom_range(broadcast.size() - 1)];
+      end
+      return others[$urandom_range(others.size() - 1)];
+    endfunction
+
+    task send_burst_mark(int start, int length, int onu);
+      lve_burst_mark_t burst = '0;
+      burst.kind = MARK_BURST;
+      burst.offset = 18'(start);
+      burst.length = 18'(length);
+      burst.onu = 7'(onu);
+      send(make_mark(burst));
+      window_open = start >= good_end && start + length <= env.frame_length[1];
+      if (window_open) begin
+        window_start = start;
+        window_end = start + length;
+        window_owner = onu;
+        good_end = window_end;
+      end
+    endtask
+
+    // Returns the class the fragment was sent for.
+    task burst_fragment(int port_id, int offset, int length, longint unsigned count,
+                        output int cls);
+      int key_index = 1;
+      if (env.shadow[port].exists(port_id)) begin
+        shadow_entry_t entry = env.shadow[port][port_id];
+        int context_index = entry.bcast ? BCAST_CONTEXT : entry.onu;
+        key_index = entry.encrypt ? us_key_index(context_index, count) : 0;
+      end
+      cls = intended_class(port_id, offset, length);
+      send(make_fragment(port_id, offset, length, count, key_index));
+      frame_cursor = ((offset + length + 7) / 8) * 8;
+      if (epoch != env.epoch) return;
+      intended_frags[cls]++;
+      if (cls != int'(ERR_NONE) && env.policy[cls]) intended_bytes[cls] += length;
+      else intended_bytes[ERR_NONE] += length;
+      if (cls == int'(ERR_BURST)) begin
+        if (env.policy[cls]) burst_dropped++;
+        else burst_flagged++;
+      end
+    endtask
+
+    // Up to four fragments of the owner from the window start or the cursor, whichever is
+    // later, to the limit. The fragment at position foreign belongs to someone else.
+    task burst_fragments(int onu, int start, int limit, longint unsigned count, int foreign,
+                         output int clean);
+      int fragments = $urandom_range(4, 1);
+      clean = 0;
+      if (frame_cursor < start) frame_cursor = ((start + 7) / 8) * 8;
+      for (int index = 0; index < fragments && running && epoch == env.epoch; index++) begin
+        int cls;
+        int port_id = index == foreign ? foreign_pid(onu) :
+                                         env.pick_pid(port, onu, clear_percent, 0);
+        if (frame_cursor >= limit || port_id < 0) break;
+        burst_fragment(port_id, frame_cursor, pick_length(limit - frame_cursor), count, cls);
+        if (cls == int'(ERR_NONE)) clean++;
+      end
+    endtask
+
+    // Bursts from the start of the frame, with a burst fault in burst_fault_percent of them.
+    // In the unconfirmed first frame every fragment must end in class frame. A truncated
+    // burst is always followed by another ONU's clean burst from the cut point, and an
+    // overlapping one by a clean burst from the end of the last good window, which lies
+    // inside the bad one.
+    task burst_frame(longint unsigned count, longint unsigned frame_end);
+      int frame_length = env.frame_length[1];
+      int cut_owner = -1;
+      bit after_overlap = 1'b0;
+      frame_confirmed = count != env.frame_base[port];
+      window_open = 1'b0;
+      good_end = 0;
+      frame_cursor = 0;
+
+      // NO BURST OPEN
+      if ($urandom_range(99) < burst_fault_percent / 3) begin
+        int cls;
+        int port_id = env.pick_pid(port, env.pick_onu(port), clear_percent, 0);
+        burst_fragment(port_id, 0, pick_length(max_window), count, cls);
+        burst_kinds[BURST_NONE_OPEN]++;
+      end
+
+      while (running && epoch == env.epoch && frame_cursor + 64 < frame_length) begin
+        burst_e kind = BURST_CLEAN;
+        int onu = env.pick_onu(port);
+        int start = good_end;
+        int window;
+        int first;
+        int limit;
+        int clean;
+
+        if (cut_owner >= 0) begin
+          while (onu == cut_owner) onu = env.pick_onu(port);
+        end else if (!after_overlap && $urandom_range(99) < burst_fault_percent) begin
+          kind = burst_e'($urandom_range(BURST_PAST_FRAME, BURST_EARLY));
+          if (kind == BURST_OVERLAP && good_end == 0) kind = BURST_CLEAN;
+          if (kind == BURST_FOREIGN && broadcast_onu() >= 0 && $urandom_range(1))
+            onu = broadcast_onu();
+        end
+
+        // WINDOW
+        case (kind)
+          BURST_EARLY:
+            start = (frame_cursor > good_end ? frame_cursor : good_end) + $urandom_range(40, 1);
+          BURST_OVERLAP: start = good_end - $urandom_range(good_end < 200 ? good_end : 200, 1);
+          BURST_PAST_FRAME: start = frame_cursor > good_end ? frame_cursor : good_end;
+          default:
+            if (cut_owner < 0 && !after_overlap && $urandom_range(2) == 0)
+              start += $urandom_range(20);
+        endcase
+        first = ((start + 7) / 8) * 8;
+        if (first < frame_cursor) first = frame_cursor;
+        window = first - start + $urandom_range(max_window, 64);
+        if (kind == BURST_TRUNCATED || kind == BURST_LATE) begin
+          if (start + window > frame_length - 64) window = frame_length - 64 - start;
+        end else if (kind == BURST_PAST_FRAME) begin
+          window = frame_length - start + $urandom_range(200, 1);
+        end else if (start + window > frame_length) begin
+          window = frame_length - start;
+        end
+        limit = start + window < frame_length ? start + window : frame_length;
+        if (first + (kind == BURST_EARLY ? 48 : 16) > limit) break;
+        if (fragments_per_frame == 0 && lve_log::now() + (window / 8 + 16) * 4 >= frame_end) break;
+        send_burst_mark(start, window, onu);
+        burst_kinds[kind]++;
+
+        // FRAGMENTS
+        case (kind)
+          BURST_EARLY: begin
+            int cls;
+            burst_fragment(env.pick_pid(port, onu, clear_percent, 0), frame_cursor,
+                           $urandom_range(start - frame_cursor + 16, 1), count, cls);
+            burst_fragments(onu, start, limit, count, -1, clean);
+          end
+          BURST_LATE: begin
+            int cls;
+            int offset;
+            int port_id = env.pick_pid(port, onu, clear_percent, 0);
+            if ($urandom_range(3) == 0) begin
+              port_id = env.unknown_pid(port);
+              unknown_pids++;
+            end
+            burst_fragments(onu, start, limit, count, -1, clean);
+            offset = ((limit + 7) / 8) * 8;
+            if (offset < frame_cursor) offset = frame_cursor;
+            burst_fragment(port_id, offset, pick_length(frame_length - offset), count, cls);
+          end
+          BURST_TRUNCATED: begin
+            int cls;
+            int overrun = $urandom_range(3) == 0 ? 1 : $urandom_range(64, 1);
+            burst_fragments(onu, start, limit - 8, count, -1, clean);
+            burst_fragment(env.pick_pid(port, onu, clear_percent, 0), frame_cursor,
+                           limit - frame_cursor + overrun, count, cls);
+          end
+          BURST_FOREIGN: burst_fragments(onu, start, limit, count, 0, clean);
+          default: burst_fragments(onu, start, limit, count, -1, clean);
+        endcase
+
+        if (cut_owner >= 0 && clean > 0) cut_then_other++;
+        if (after_overlap && clean > 0) reopened++;
+        cut_owner = kind == BURST_TRUNCATED ? onu : -1;
+        after_overlap = kind == BURST_OVERLAP;
+      end
+    endtask
+
     task run();
       running = 1'b1;
       busy = 1'b1;
@@ -704,6 +940,7 @@ package lve_tb_pkg;
         frame_start(count);
         if (back_to_back && pace == PACE_LINE) line_frame(count);
         else if (dir == 0) ds_frame(count, frame_end);
+        else if (burst_fault_percent > 0) burst_frame(count, frame_end);
         else us_frame(count, frame_end);
       end
       clear_bus();
