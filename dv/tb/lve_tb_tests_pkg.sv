@@ -940,6 +940,105 @@ package lve_tb_tests_pkg;
     endtask
   endclass
 
+  // BURST ERRORS
+  class lve_test_bursts extends lve_test;
+    localparam int KIND_COUNT = lve_framer::BURST_KINDS;
+
+    function new(lve_env env);
+      super.new(env);
+      cycles = 20000;
+    endfunction
+
+    function bit busy();
+      for (int pd = 0; pd < 2 * env.ports; pd++)
+        if (env.coverage.in_packet[pd]) return 1'b1;
+      return env.scoreboard.pending() > 0;
+    endfunction
+
+    // The ports pause and drain, so that no fragment is decided while the policy changes. A
+    // dropped US fragment leaves no expected beat, so the open packets are waited for as well.
+    task set_policy(int policy);
+      int value;
+      int waited = 0;
+      for (int port = 0; port < env.ports; port++) env.gate[port] = 1'b1;
+      wait_cycles(32);
+      while (busy() && waited < 5000) begin
+        wait_cycles(1);
+        waited++;
+      end
+      wait_cycles(8);
+      lve_log::check(!busy(), "drained before the policy change", "no packet open or beat left",
+                     $sformatf("%0d beats left", env.scoreboard.pending()));
+      env.apb.write(reg_addr("US_POLICY"), policy);
+      env.policy = policy & lve_reg("US_POLICY_MASK");
+      env.apb.read(reg_addr("US_POLICY"), value);
+      lve_log::check_value("US_POLICY read back", env.policy, 32'(value));
+      for (int port = 0; port < env.ports; port++) env.gate[port] = 1'b0;
+    endtask
+
+    // The model's US counters must show every fragment in the class the framer sent it for.
+    task check_intent();
+      int kinds[KIND_COUNT];
+      int cut_then_other = 0;
+      int reopened = 0;
+      int broadcast = 0;
+      int unknown = 0;
+      int flagged = 0;
+      int dropped = 0;
+      for (int port = 0; port < env.ports; port++) begin
+        lve_framer framer = env.framers[2*port+1];
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          longint unsigned frags, bytes;
+          lve_model_counter(port, 1, cls, frags, bytes);
+          lve_log::check_value($sformatf("port %0d US class %0d fragments sent for it", port,
+                                         cls), framer.intended_frags[cls], frags);
+          lve_log::check_value($sformatf("port %0d US class %0d bytes sent for it", port, cls),
+                               framer.intended_bytes[cls], bytes);
+        end
+        for (int kind = 0; kind < KIND_COUNT; kind++) kinds[kind] += framer.burst_kinds[kind];
+        cut_then_other += framer.cut_then_other;
+        reopened += framer.reopened;
+        broadcast += framer.foreign_broadcast;
+        unknown += framer.unknown_pids;
+        flagged += framer.burst_flagged;
+        dropped += framer.burst_dropped;
+      end
+      for (int kind = 0; kind < KIND_COUNT; kind++) begin
+        lve_framer::burst_e name = lve_framer::burst_e'(kind);
+        lve_log::check(kinds[kind] > 0, $sformatf("bursts of kind %s", name.name()), "some",
+                       "none");
+      end
+      lve_log::check(cut_then_other > 0,
+                     "truncated bursts followed by another ONU's clean fragment", "some", "none");
+      lve_log::check(reopened > 0, "clean bursts from the end of a good window inside a bad one",
+                     "some", "none");
+      lve_log::check(broadcast > 0, "broadcast port IDs in a burst", "some", "none");
+      lve_log::check(flagged > 0 && dropped > 0, "burst errors flagged and dropped", "some of each",
+                     $sformatf("%0d flagged, %0d dropped", flagged, dropped));
+      lve_log::note($sformatf("bursts: %0d clean, %0d none open, %0d early, %0d late, %0d truncated, %0d foreign, %0d overlapping, %0d past the frame",
+                              kinds[0], kinds[1], kinds[2], kinds[3], kinds[4], kinds[5], kinds[6],
+                              kinds[7]));
+      lve_log::note($sformatf("burst errors: %0d flagged, %0d dropped, %0d broadcast, %0d unknown port IDs, %0d cuts followed by another ONU, %0d reopened after an overlap",
+                              flagged, dropped, broadcast, unknown, cut_then_other, reopened));
+    endtask
+
+    virtual task body();
+      int burst_bit = 1 << int'(ERR_BURST);
+      bit drop_first = $urandom_range(1);
+      int policy = $urandom_range(255) & ~burst_bit;
+      bring_up(drop_first ? policy | burst_bit : policy);
+      set_framers(PACE_FULL, 1, 300, 5, 20);
+      for (int port = 0; port < env.ports; port++) env.framers[2*port+1].burst_fault_percent = 60;
+      set_sinks(SINK_RANDOM, 85);
+      env.start_traffic();
+      wait_cycles(cycles / 2);
+      set_policy(env.policy ^ burst_bit);
+      wait_cycles(cycles / 2);
+      finish();
+      check_intent();
+    endtask
+  endclass
+
   function automatic lve_test lve_test_factory(string name, lve_env env);
     lve_test_smoke        smoke;
     lve_test_random       random;
@@ -954,6 +1053,7 @@ package lve_tb_tests_pkg;
     lve_test_throughput   throughput;
     lve_test_contract     contract;
     lve_test_lost_mark    lost_mark;
+    lve_test_bursts       bursts;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -1006,6 +1106,10 @@ package lve_tb_tests_pkg;
       "lost_mark": begin
         lost_mark = new(env);
         return lost_mark;
+      end
+      "bursts": begin
+        bursts = new(env);
+        return bursts;
       end
       default: return null;
     endcase

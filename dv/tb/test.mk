@@ -30,10 +30,12 @@ TB_SEEDS_commands := 5
 TB_SEEDS_throughput := 6
 TB_SEEDS_contract := 8
 TB_SEEDS_lost_mark := 9
+TB_SEEDS_bursts := 1 2
 
 .PHONY: test-model test-top test-top-smoke test-top-random test-top-layout test-top-latency \
 	test-top-backpressure test-top-errors test-top-reset test-top-load test-top-hold_short \
-	test-top-commands test-top-throughput test-top-contract test-top-lost_mark load recovery
+	test-top-commands test-top-throughput test-top-contract test-top-lost_mark test-top-bursts \
+	load recovery
 
 # MODEL
 $(TB_MODEL): $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
@@ -88,7 +90,7 @@ top_smoke_errors_SIM_ONLY := yes
 # COVERAGE BUILD
 # The smoke build holds one instance of every unit, so its runs reach every
 # line of the RTL at a fraction of the default build's compile time.
-TB_COVERAGE_TESTS := smoke random errors reset backpressure latency load contract lost_mark recovery
+TB_COVERAGE_TESTS := smoke random errors reset backpressure latency load contract lost_mark recovery bursts
 
 $(TB_BUILD)/coverage/Vtb: $(TB_SOURCES) $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
 	@mkdir -p $(@D)
@@ -177,6 +179,9 @@ test-top-contract: $(call TB_DEPS,default)
 test-top-lost_mark: $(call TB_DEPS,default)
 	$(call TB_RUN,default,lost_mark,$(TB_SEEDS_lost_mark))
 
+test-top-bursts: $(call TB_DEPS,default)
+	$(call TB_RUN,default,bursts,$(TB_SEEDS_bursts))
+
 # Result files that a full test-top run must leave, so that a run that never
 # started is counted as a failure and not passed over.
 TB_RESULT = $(foreach seed,$(3),$(TB_BUILD)/results/$(1)-$(2)-sim-$(seed).result)
@@ -193,11 +198,12 @@ TB_EXPECTED_RESULTS := $(TB_BUILD)/results/model-check.result \
 	$(call TB_RESULT,default,commands,$(TB_SEEDS_commands)) \
 	$(call TB_RESULT,default,throughput,$(TB_SEEDS_throughput)) \
 	$(call TB_RESULT,default,contract,$(TB_SEEDS_contract)) \
-	$(call TB_RESULT,default,lost_mark,$(TB_SEEDS_lost_mark))
+	$(call TB_RESULT,default,lost_mark,$(TB_SEEDS_lost_mark)) \
+	$(call TB_RESULT,default,bursts,$(TB_SEEDS_bursts))
 
 test-top: test-model test-top-smoke test-top-random test-top-layout test-top-latency \
 	test-top-backpressure test-top-errors test-top-reset test-top-load test-top-hold_short \
-	test-top-commands test-top-throughput test-top-contract test-top-lost_mark
+	test-top-commands test-top-throughput test-top-contract test-top-lost_mark test-top-bursts
 
 # LONG RUNS, OUTSIDE CI
 load: $(call TB_DEPS,default)
