@@ -73,6 +73,11 @@ throughput    1,024-byte DS fragments with no TREADY stall                 no
 contract      US beats every cycle, drops and cuts for the contract        yes
 lost_mark     lost frame marks and the skip-candidate confirmation         yes
 recovery      random faults, each followed by a probe that must pass       yes
+bursts        US fragments outside their burst window, of another ONU or   yes
+              the broadcast port ID, in truncated, overlapping and
+              over-long bursts, with the burst class flagged in one half
+              and dropped in the other. The model's US counters must
+              match the framer's own count of every class.
 ============  ===========================================================  ========
 
 ``make load`` and ``make recovery`` run the last two at length outside CI.
@@ -111,10 +116,10 @@ covergroup    sample                                           bins             
 ============  ===============================================  =======================================  =========================
 outcome_cg    outcome and class of every fragment, per         DS passed, dropped in classes 1 to 3     smoke (passed, frame),
               direction, at its last input beat (on the        and 5 to 7, cut for length. US passed,   errors, reset (init),
-              contract port, from the observed output)         flagged in classes 1 to 3 and 5 to 7,    contract, lost_mark,
-                                                               dropped in classes 2, 3 and 5, cut for   recovery (US flagged
-                                                               length and contract, dropped for         descriptor and port ID)
-                                                               contract and init
+              contract port, from the observed output)         flagged in classes 1 to 7, dropped in    contract, lost_mark,
+                                                               classes 2 to 5, cut for length and       recovery (US flagged
+                                                               contract, dropped for contract and init  descriptor and port ID),
+                                                                                                        bursts (US burst)
 length_cg     descriptor length of every input fragment,       1-8, 9-16, 17-64, 65-1024 and over       random (over 1,024),
               crossed with the direction                       1,024 bytes                              all others
 key_index_cg  key_index on the last beat of every output       DS 0, 1, 2 and US 0 to 3                 random (slot B), errors
@@ -134,8 +139,7 @@ them.
 bin                                     reason
 ======================================  ===================================================================
 ds_flagged                              DS drops every fragment with a class
-ds_dropped_burst, us_burst              burst checks are US only, and no test sends a US fragment outside
-                                        its burst window or for another ONU
+ds_dropped_burst                        burst checks are US only
 ds_contract_init                        DS has TREADY, and its input is closed until the engine is ready
 ds_deadline, us_deadline                no test misses a keystream deadline, and most tests require none
 us_dropped_header, us_dropped_key,      the tests that inject these faults flag their class, and the tests
