@@ -80,6 +80,11 @@ us_drop       header, key and reuse faults on the US of even ports,        yes
 table_full    one port's classifier filled to its 2,056 entries under      yes
               traffic, refused inserts, every entry read back, deletes
               and inserts until full again
+bursts        US fragments outside their burst window, of another ONU or   yes
+              the broadcast port ID, in truncated, overlapping and
+              over-long bursts, with the burst class flagged in one half
+              and dropped in the other. The model's US counters must
+              match the framer's own count of every class.
 ============  ===========================================================  ========
 
 ``make load`` and ``make recovery`` run the load and recovery tests at length
@@ -140,11 +145,12 @@ covergroup    sample                                           bins             
 ============  ===============================================  =======================================  =========================
 outcome_cg    outcome and class of every fragment, per         DS passed, dropped in classes 1 to 3     smoke (passed, frame),
               direction, at its last input beat (on the        and 5 to 7, cut for length. US passed,   errors, reset (init),
-              contract port, from the observed output)         flagged and dropped in classes 1 to 3    contract, lost_mark,
-                                                               and 5 to 7, cut for length and           recovery (US flagged
-                                                               contract, dropped for contract and init  descriptor and port ID),
+              contract port, from the observed output)         flagged and dropped in classes 1 to 7,   contract, lost_mark,
+                                                               cut for length and contract, dropped     recovery (US flagged
+                                                               for contract and init                    descriptor and port ID),
                                                                                                         us_drop (US dropped
-                                                                                                        header, key and reuse)
+                                                                                                        header, key and reuse),
+                                                                                                        bursts (US burst)
 length_cg     descriptor length of every input fragment,       1-8, 9-16, 17-64, 65-1024 and over       random (over 1,024),
               crossed with the direction                       1,024 bytes                              all others
 key_index_cg  key_index on the last beat of every output       DS 0, 1, 2 and US 0 to 3                 random (slot B), errors
@@ -165,8 +171,7 @@ at the top level.
 bin                                     reason
 ======================================  ===================================================================
 ds_flagged                              DS drops every fragment with a class
-ds_dropped_burst, us_burst              burst checks are US only, and no test sends a US fragment outside
-                                        its burst window or for another ONU
+ds_dropped_burst                        burst checks are US only
 ds_contract_init                        DS has TREADY, and its input is closed until the engine is ready
 ds_deadline, us_deadline                every block meets its deadline while the rate contract holds. The
                                         combine unit test reaches a miss in each direction

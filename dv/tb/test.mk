@@ -32,11 +32,12 @@ TB_SEEDS_contract := 8
 TB_SEEDS_lost_mark := 1 9
 TB_SEEDS_us_drop := 1 2
 TB_SEEDS_table_full := 1
+TB_SEEDS_bursts := 1 2
 
 .PHONY: test-model test-top test-top-smoke test-top-random test-top-layout test-top-latency \
 	test-top-backpressure test-top-errors test-top-reset test-top-load test-top-hold_short \
 	test-top-commands test-top-throughput test-top-contract test-top-lost_mark test-top-us_drop \
-	test-top-table_full load recovery
+	test-top-table_full test-top-bursts load recovery
 
 # MODEL
 $(TB_MODEL): $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
@@ -92,7 +93,7 @@ top_smoke_errors_SIM_ONLY := yes
 # The smoke build holds one instance of every unit, so its runs reach every
 # line of the RTL at a fraction of the default build's compile time.
 TB_COVERAGE_TESTS := smoke random errors reset backpressure latency load contract lost_mark recovery \
-	us_drop table_full
+	us_drop table_full bursts
 
 $(TB_BUILD)/coverage/Vtb: $(TB_SOURCES) $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
 	@mkdir -p $(@D)
@@ -187,6 +188,9 @@ test-top-us_drop: $(call TB_DEPS,default)
 test-top-table_full: $(call TB_DEPS,default)
 	$(call TB_RUN,default,table_full,$(TB_SEEDS_table_full))
 
+test-top-bursts: $(call TB_DEPS,default)
+	$(call TB_RUN,default,bursts,$(TB_SEEDS_bursts))
+
 # Result files that a full test-top run must leave, so that a run that never
 # started is counted as a failure and not passed over.
 TB_RESULT = $(foreach seed,$(3),$(TB_BUILD)/results/$(1)-$(2)-sim-$(seed).result)
@@ -205,12 +209,13 @@ TB_EXPECTED_RESULTS := $(TB_BUILD)/results/model-check.result \
 	$(call TB_RESULT,default,contract,$(TB_SEEDS_contract)) \
 	$(call TB_RESULT,default,lost_mark,$(TB_SEEDS_lost_mark)) \
 	$(call TB_RESULT,default,us_drop,$(TB_SEEDS_us_drop)) \
-	$(call TB_RESULT,default,table_full,$(TB_SEEDS_table_full))
+	$(call TB_RESULT,default,table_full,$(TB_SEEDS_table_full)) \
+	$(call TB_RESULT,default,bursts,$(TB_SEEDS_bursts))
 
 test-top: test-model test-top-smoke test-top-random test-top-layout test-top-latency \
 	test-top-backpressure test-top-errors test-top-reset test-top-load test-top-hold_short \
 	test-top-commands test-top-throughput test-top-contract test-top-lost_mark test-top-us_drop \
-	test-top-table_full
+	test-top-table_full test-top-bursts
 
 # LONG RUNS, OUTSIDE CI
 load: $(call TB_DEPS,default)
