@@ -171,6 +171,8 @@ Rate contract and backpressure
   breaks the contract. If it is the first beat of a fragment, the fragment is
   dropped (class contract). Otherwise the fragment is cut there with a null
   terminator (class contract) and its remaining beats are dropped.
+* A US mark that finds no room, or arrives before the engine is ready, is
+  discarded. Marks are never counted.
 
 Frames and bursts
 -----------------
@@ -209,7 +211,9 @@ good window where it was. A frame mark closes the open burst. A US fragment is a
 when no good burst is open, when it does not lie inside the burst window (a
 truncated burst), or, after classification, when its port ID belongs to
 another ONU than the burst's owner or to the broadcast context. A burst that
-ends early with no fault, followed by another ONU's burst, is normal.
+ends early with no fault, followed by another ONU's burst, is normal. A burst
+of length zero follows the same rules, so it can be good, and every fragment
+sent into it is a burst error.
 
 Fragment checks
 ---------------
