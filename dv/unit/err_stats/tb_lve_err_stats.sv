@@ -22,7 +22,8 @@ module tb_lve_err_stats;
     PHASE_PAIRED,
     PHASE_WIDE,
     PHASE_IDLE,
-    PHASE_SWEEP
+    PHASE_SWEEP,
+    PHASE_SCRIPT
   } phase_e;
 
   // DUT
@@ -90,6 +91,16 @@ module tb_lve_err_stats;
   int     racing_snaps;
   int     snaps_checked;
   int     pulses_expected;
+  int     scripted_races;
+
+  // Scripted cycle
+  logic         [NPD-1:0] script_intake_valid;
+  lve_stat_ev_t           script_intake_ev     [NPD];
+  logic         [NPD-1:0] script_combine_valid;
+  lve_stat_ev_t           script_combine_ev    [NPD];
+  bit                     script_snap;
+  int                     script_snap_pd;
+  int                     script_snap_cls;
 
   function automatic int slot_of(int at);
     return ((at % HISTORY) + HISTORY) % HISTORY;
@@ -194,14 +205,20 @@ module tb_lve_err_stats;
     endcase
 
     for (int pd = 0; pd < NPD; pd++) begin
-      if (phase == PHASE_WIDE) begin
+      if (phase == PHASE_SCRIPT) begin
+        intake_ev[pd]  = script_intake_ev[pd];
+        combine_ev[pd] = script_combine_ev[pd];
+      end else if (phase == PHASE_WIDE) begin
         intake_ev[pd]  = widest_event();
         combine_ev[pd] = widest_event();
       end else begin
         intake_ev[pd]  = random_event();
         combine_ev[pd] = random_event();
       end
-      if (phase == PHASE_PAIRED) begin
+      if (phase == PHASE_SCRIPT) begin
+        intake_valid[pd]  = script_intake_valid[pd];
+        combine_valid[pd] = script_combine_valid[pd];
+      end else if (phase == PHASE_PAIRED) begin
         if ($urandom_range(1) == 1) combine_ev[pd].cls = intake_ev[pd].cls;
         intake_valid[pd]  = 1'($urandom_range(1));
         combine_valid[pd] = intake_valid[pd];
@@ -228,6 +245,10 @@ module tb_lve_err_stats;
       pd = sweep_index / NUM_CLASSES;
       cls = sweep_index % NUM_CLASSES;
       sweep_index++;
+    end else if (phase == PHASE_SCRIPT) begin
+      snap = script_snap;
+      pd = script_snap_pd;
+      cls = script_snap_cls;
     end else begin
       snap = $urandom_range(99) < 40;
       pd = $urandom_range(NPD - 1);
@@ -244,7 +265,10 @@ module tb_lve_err_stats;
     // The counter takes the events of the next visible cycle at the end of
     // this one, so this snapshot must not show them.
     racing = slot_of(cycle - event_latency + 1);
-    if (frags_delta[racing][pd][cls] != 0 || bytes_delta[racing][pd][cls] != 0) racing_snaps++;
+    if (frags_delta[racing][pd][cls] != 0 || bytes_delta[racing][pd][cls] != 0) begin
+      racing_snaps++;
+      if (phase == PHASE_SCRIPT) scripted_races++;
+    end
   endtask
 
   // ONE CYCLE
@@ -347,6 +371,132 @@ module tb_lve_err_stats;
              event_latency, read_latency, counted_latency);
   endtask
 
+  // SAME-CYCLE CASES
+  // Two events of a port-direction in one cycle are both counted, whether
+  // they share a class or not, and a snapshot in the cycle in which a counter
+  // takes an event holds the value before it. Each case snapshots one counter
+  // that it touches in every cycle from the event until the event shows, so
+  // the per-cycle checks of step() see the snapshot in the cycle of the
+  // update. The totals at the end are worked out from the rules by hand.
+  task automatic script_clear();
+    script_intake_valid  = '0;
+    script_combine_valid = '0;
+    for (int pd = 0; pd < NPD; pd++) begin
+      script_intake_ev[pd]  = '0;
+      script_combine_ev[pd] = '0;
+    end
+    script_snap = 1'b0;
+    script_snap_pd = 0;
+    script_snap_cls = 0;
+  endtask
+
+  function automatic lve_stat_ev_t stat_event(lve_err_e cls, bit frag, int sent, int dropped);
+    stat_event = '{cls: cls, frag: frag, sent_bytes: LEN_W'(sent), drop_bytes: LEN_W'(dropped)};
+  endfunction
+
+  task automatic script_watch(int pd, int cls);
+    script_snap = 1'b1;
+    script_snap_pd = pd;
+    script_snap_cls = cls;
+    step(PHASE_SCRIPT);
+    script_intake_valid  = '0;
+    script_combine_valid = '0;
+    repeat (event_latency + read_latency) step(PHASE_SCRIPT);
+    script_clear();
+    step(PHASE_SCRIPT);
+  endtask
+
+  task automatic script_pair(int pd, lve_stat_ev_t first, lve_stat_ev_t second, int watch_cls);
+    script_clear();
+    script_intake_valid[pd] = 1'b1;
+    script_intake_ev[pd] = first;
+    script_combine_valid[pd] = 1'b1;
+    script_combine_ev[pd] = second;
+    script_watch(pd, watch_cls);
+  endtask
+
+  task automatic read_counter(int pd, int cls, output longint frags, output longint bytes);
+    script_clear();
+    script_snap = 1'b1;
+    script_snap_pd = pd;
+    script_snap_cls = cls;
+    step(PHASE_SCRIPT);
+    script_clear();
+    repeat (read_latency - 1) step(PHASE_SCRIPT);
+    frags = longint'(snap_frags);
+    bytes = longint'(snap_bytes);
+  endtask
+
+  task automatic expect_counter(int pd, int cls, longint frags, longint bytes, string what);
+    longint frags_read;
+    longint bytes_read;
+    read_counter(pd, cls, frags_read, bytes_read);
+    check(frags_read == frags, $sformatf(
+          "%s: pd %0d class %0d shows %0d fragments, expected %0d", what, pd, cls, frags_read, frags));
+    check(bytes_read == bytes, $sformatf(
+          "%s: pd %0d class %0d shows %0d bytes, expected %0d", what, pd, cls, bytes_read, bytes));
+  endtask
+
+  task automatic run_same_cycle_cases();
+    lve_err_e first_class;
+    lve_err_e second_class;
+
+    first_class  = lve_err_e'($urandom_range(NUM_CLASSES - 1, 1));
+    second_class = lve_err_e'((int'(first_class) % (NUM_CLASSES - 1)) + 1);
+
+    // One class from both sources, watched on that class and on class none
+    for (int pass = 0; pass < 2; pass++) begin
+      script_pair(3, stat_event(first_class, 1'b1, 100, 7), stat_event(first_class, 1'b1, 200, 9),
+                  (pass == 0) ? int'(first_class) : int'(ERR_NONE));
+    end
+
+    // Two classes, watched on each and on class none
+    for (int pass = 0; pass < 3; pass++) begin
+      script_pair(
+          6, stat_event(first_class, 1'b1, 50, 11), stat_event(second_class, 1'b1, 60, 13),
+          (pass == 0) ? int'(first_class) : (pass == 1) ? int'(second_class) : int'(ERR_NONE));
+    end
+
+    // Both of class none
+    script_pair(9, stat_event(ERR_NONE, 1'b1, 70, 0), stat_event(ERR_NONE, 1'b1, 80, 0),
+                int'(ERR_NONE));
+
+    // One class, the fragment from one source and the bytes from the other
+    script_pair(12, stat_event(first_class, 1'b0, 0, 5), stat_event(first_class, 1'b1, 0, 0),
+                int'(first_class));
+
+    // The same counter in two cycles running, and a pair on another
+    // port-direction in the second
+    script_clear();
+    script_intake_valid[15] = 1'b1;
+    script_intake_ev[15] = stat_event(first_class, 1'b1, 0, 3);
+    script_snap = 1'b1;
+    script_snap_pd = 15;
+    script_snap_cls = int'(first_class);
+    step(PHASE_SCRIPT);
+    script_intake_valid[15] = 1'b0;
+    script_combine_valid[15] = 1'b1;
+    script_combine_ev[15] = stat_event(first_class, 1'b1, 0, 4);
+    script_intake_valid[14] = 1'b1;
+    script_intake_ev[14] = stat_event(first_class, 1'b1, 0, 1);
+    script_combine_valid[14] = 1'b1;
+    script_combine_ev[14] = stat_event(first_class, 1'b1, 0, 2);
+    script_watch(15, int'(first_class));
+
+    expect_counter(3, int'(first_class), 4, 32, "one class from both sources");
+    expect_counter(3, int'(ERR_NONE), 0, 600, "one class from both sources");
+    expect_counter(6, int'(first_class), 3, 33, "two classes");
+    expect_counter(6, int'(second_class), 3, 39, "two classes");
+    expect_counter(6, int'(ERR_NONE), 0, 330, "two classes");
+    expect_counter(9, int'(ERR_NONE), 2, 150, "both of class none");
+    expect_counter(12, int'(first_class), 1, 5, "fragment and bytes apart");
+    expect_counter(12, int'(ERR_NONE), 0, 0, "fragment and bytes apart");
+    expect_counter(15, int'(first_class), 2, 7, "two cycles running");
+    expect_counter(14, int'(first_class), 2, 3, "pair beside them");
+    check(scripted_races >= 9, $sformatf(
+          "only %0d scripted snapshots in the cycle of an update", scripted_races));
+  endtask
+
   // SEQUENCE
   initial begin
     passed = 0;
@@ -356,7 +506,9 @@ module tb_lve_err_stats;
     racing_snaps = 0;
     snaps_checked = 0;
     pulses_expected = 0;
+    scripted_races = 0;
     sweep_index = 0;
+    script_clear();
     rst_n = 1'b1;
     clear_inputs();
     #1;
@@ -368,7 +520,11 @@ module tb_lve_err_stats;
       apply_reset();
       clear_model();
       cycle = HISTORY;
+      run_same_cycle_cases();
 
+      apply_reset();
+      clear_model();
+      cycle = HISTORY;
       run_phase(PHASE_MIXED, 3000);
       run_phase(PHASE_PAIRED, 2000);
       run_phase(PHASE_SPARSE, 2000);
