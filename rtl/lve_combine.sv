@@ -150,8 +150,19 @@ module lve_combine #(
   assign record_in.action = dec_i.action;
   assign record_in.err = dec_i.err;
   assign record_in.desc = dec_i.desc[DESC_HEAD_W-1:0];
-  assign opens_head = opens_q[read_ptr_q];
-  assign owner_head = owner_q[read_ptr_q];
+
+  // The head is read by constant index, because a US FIFO of 24 entries has a
+  // pointer that could address past the end.
+  always_comb begin
+    opens_head = 1'b0;
+    owner_head = '0;
+    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+      if (read_ptr_q == FIFO_PTR_W'(entry)) begin
+        opens_head = opens_q[entry];
+        owner_head = owner_q[entry];
+      end
+    end
+  end
 
   lve_ram_1r1w #(
       .DEPTH(RECORDS),
