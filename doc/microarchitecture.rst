@@ -174,23 +174,117 @@ datapath. The top level owns the cycle stamp, the reset synchronizer, the
 routing of pipeline results to the combine units by tag, and the self-test
 multiplexer in front of the pipelines.
 
+Statistics
+----------
+
+``lve_err_stats`` keeps a fragment counter and a byte counter of 48 bits for
+each class and port-direction, 384 counters in the default build. Each
+port-direction can deliver one event from its intake and one from its combine
+unit in a cycle. An event adds its fragment and its dropped bytes to its own
+class and its sent bytes to class none, so at most three classes of a
+port-direction change in one cycle. Each port-direction therefore has three
+update lanes, each with one fragment adder and one byte adder, in place of an
+adder for every counter.
+
+======  ==============================================================  =============
+lane    takes                                                           writes
+======  ==============================================================  =============
+none    the sent bytes of both events, and events of class none         class none
+0       the intake event's error class, and the combine event when it   classes 1-11
+        has the same class
+1       the combine event's error class when it differs from lane 0's   classes 1-11
+======  ==============================================================  =============
+
+The update takes two cycles:
+
+* In the cycle of the events, the lanes are formed and registered with a
+  one-hot class select per counter type. A select stays zero when its
+  increment is zero. The counted pulse to the interrupt status is
+  registered in the same cycle.
+* In the next cycle, lanes 0 and 1 read the selected counter through an
+  AND-OR tree, add their increment and write it back under an enable. Class
+  none needs no read select. A counter that no lane selects keeps its value
+  and is not written.
+
+Lanes 0 and 1 never select the same class, so a counter has at most one
+writer in a cycle. Two events of one class in one cycle are summed in lane 0
+and counted together. A snapshot copies the counter registers, so a snapshot
+in the cycle in which a counter is written holds the value before that
+write, as the specification requires. The latencies are those of the
+earlier design, in which every counter added a registered increment in every
+cycle: an event shows in a snapshot taken two cycles later, the copy is on
+the output one cycle after the snapshot, and the counted pulse follows the
+event by one cycle.
+
+The flip-flops of the library have no enable input, and synthesis runs
+without clock gates, so each enable becomes a hold multiplexer in front of
+every counter bit. Together with the read trees of lanes 0 and 1, these cost
+more than the 288 adders and the increment registers that went, and the unit
+grew (see the cell counts under timing). The write enables are what a clock
+gate needs. Synthesis of the unit alone with clock gating allowed, which
+``make synth`` does not do, gave 81,161 cells with 1,158 clock gates.
+
 Timing
 ------
 
 ``make synth`` synthesizes the default build at the ASAP7 slow corner (RVT,
-SS) against ``syn/lve.sdc``. The last run gave 1,155,064 cells, 287,777 of
-them registers, and met the 1.876 ns clock with 92 ps to spare by the
-synthesis tool's estimate of the layout. Its latest path runs from the
-cycle counter into the queue-fill state of the keystream scheduler, through
-the slack compare and rank of the earliest-deadline pick. The run before the
-scheduler's rank was changed to signed slack met the clock with 59 ps, with
-its latest path also inside the scheduler. Only the single latest path is
-recorded, and no layout timing exists yet.
+SS) against ``syn/lve.sdc``. The last run gave 1,158,774 cells, 286,025 of
+them registers, and met the 1.876 ns clock with 77 ps to spare by the
+synthesis tool's estimate of the layout. Its latest path runs from the cycle
+counter into the queue state of the keystream scheduler. The run before the
+statistics rebuild met the clock with 92 ps, and the one before the
+scheduler's rank was changed to signed slack with 59 ps, both with the latest
+path inside the scheduler. Only the single latest path is recorded, and no
+layout timing exists yet.
 
 The area is dominated by the AES pipelines, the FIFOs of the CB generators
 (which hold whole decisions with their keys), the record arrays and keystream
-rings of the combine units, all in flops, and the statistics counters (about
-84,000 cells).
+rings of the combine units, all in flops, and the statistics counters.
+
+We synthesized the RTL before and after the statistics rebuild. The default
+build comes from ``make synth``. Its netlist is flat and its cell report has
+no figure per unit, so the statistics unit was synthesized alone at its
+default sizes (8 ports) by the same recipe, ``make synth
+SYNTH_TOP=lve_err_stats``. The default build after the rebuild also holds
+the change to the delay line's side arrays (see the warnings below).
+
+=======================  ======  =========  =========  =====
+design                   RTL     cells      registers  slack
+=======================  ======  =========  =========  =====
+default build            before  1,155,064  287,777    92 ps
+default build            after   1,158,774  286,025    77 ps
+``lve_err_stats`` alone  before  84,305     21,819     62 ps
+``lve_err_stats`` alone  after   99,109     20,075     99 ps
+=======================  ======  =========  =========  =====
+
+A third run of ``make synth`` on the earlier RTL with only the side-array
+change gave 1,153,294 cells, 287,777 registers and 118 ps. The statistics
+rebuild therefore adds 5,480 cells to the default build, against 14,804 in
+the unit alone. We have not traced the difference. The flat build can
+optimize across the borders of the unit, which a synthesis of the unit alone
+cannot.
+
+Synthesis warnings
+------------------
+
+The log of ``make synth`` on the default build prints two warnings. Each
+says that a read at a register index could pass the end of an array whose
+size is not a power of two, where the netlist may then give any value.
+Neither index leaves its range in operation.
+
+* The delay RAM of each US combine unit (``lve_ram_1r1w``, 24 entries in
+  flops) is read at the delay line's read pointer. The pointer is 5 bits
+  wide and wraps after entry 23, and an assertion in ``lve_combine`` checks
+  that both pointers stay below the depth. The RAM reads its array by the
+  address as given, so the warning goes only with a guarded read in
+  ``lve_ram_1r1w`` or a RAM of 32 entries, neither of which we have made.
+* ``lve_port_ctrl`` reads the US policy bit of the decided class (12 bits,
+  at a 4-bit class). The same condition first tests that the class is at
+  most reuse (7), so no other class reaches the read, but synthesis does not
+  take that test into account.
+
+The side arrays of the delay line (the first-beat flag and the record number
+of each entry) are read by constant index and give no warning.
 
 Protocol models
 ---------------
