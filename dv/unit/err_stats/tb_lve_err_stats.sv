@@ -93,14 +93,22 @@ module tb_lve_err_stats;
   int     pulses_expected;
   int     scripted_races;
 
-  // Scripted cycle
-  logic         [NPD-1:0] script_intake_valid;
-  lve_stat_ev_t           script_intake_ev     [NPD];
-  logic         [NPD-1:0] script_combine_valid;
-  lve_stat_ev_t           script_combine_ev    [NPD];
-  bit                     script_snap;
-  int                     script_snap_pd;
-  int                     script_snap_cls;
+  // Scripted cycles
+  localparam int SCRIPT_CYCLES = 128;
+
+  logic         [NPD-1:0] script_intake_valid [SCRIPT_CYCLES];
+  lve_stat_ev_t           script_intake_ev    [SCRIPT_CYCLES] [NPD];
+  logic         [NPD-1:0] script_combine_valid[SCRIPT_CYCLES];
+  lve_stat_ev_t           script_combine_ev   [SCRIPT_CYCLES] [NPD];
+  bit                     script_snap         [SCRIPT_CYCLES];
+  int                     script_snap_pd      [SCRIPT_CYCLES];
+  int                     script_snap_cls     [SCRIPT_CYCLES];
+  bit                     script_expect       [SCRIPT_CYCLES];
+  longint                 script_frags        [SCRIPT_CYCLES];
+  longint                 script_bytes        [SCRIPT_CYCLES];
+  string                  script_what         [SCRIPT_CYCLES];
+  int                     script_length;
+  int                     script_index;
 
   function automatic int slot_of(int at);
     return ((at % HISTORY) + HISTORY) % HISTORY;
@@ -206,8 +214,8 @@ module tb_lve_err_stats;
 
     for (int pd = 0; pd < NPD; pd++) begin
       if (phase == PHASE_SCRIPT) begin
-        intake_ev[pd]  = script_intake_ev[pd];
-        combine_ev[pd] = script_combine_ev[pd];
+        intake_ev[pd]  = script_intake_ev[script_index][pd];
+        combine_ev[pd] = script_combine_ev[script_index][pd];
       end else if (phase == PHASE_WIDE) begin
         intake_ev[pd]  = widest_event();
         combine_ev[pd] = widest_event();
@@ -216,8 +224,8 @@ module tb_lve_err_stats;
         combine_ev[pd] = random_event();
       end
       if (phase == PHASE_SCRIPT) begin
-        intake_valid[pd]  = script_intake_valid[pd];
-        combine_valid[pd] = script_combine_valid[pd];
+        intake_valid[pd]  = script_intake_valid[script_index][pd];
+        combine_valid[pd] = script_combine_valid[script_index][pd];
       end else if (phase == PHASE_PAIRED) begin
         if ($urandom_range(1) == 1) combine_ev[pd].cls = intake_ev[pd].cls;
         intake_valid[pd]  = 1'($urandom_range(1));
@@ -246,9 +254,9 @@ module tb_lve_err_stats;
       cls = sweep_index % NUM_CLASSES;
       sweep_index++;
     end else if (phase == PHASE_SCRIPT) begin
-      snap = script_snap;
-      pd = script_snap_pd;
-      cls = script_snap_cls;
+      snap = script_snap[script_index];
+      pd = script_snap_pd[script_index];
+      cls = script_snap_cls[script_index];
     end else begin
       snap = $urandom_range(99) < 40;
       pd = $urandom_range(NPD - 1);
@@ -378,71 +386,69 @@ module tb_lve_err_stats;
   // that it touches in every cycle from the event until the event shows, so
   // the per-cycle checks of step() see the snapshot in the cycle of the
   // update. The totals at the end are worked out from the rules by hand.
-  task automatic script_clear();
-    script_intake_valid  = '0;
-    script_combine_valid = '0;
+  // The cases are written as a table of cycles and run by one call of step(),
+  // because Verilator copies a task with delays at every call.
+  function automatic int script_add();
+    int at = script_length;
+    script_intake_valid[at] = '0;
+    script_combine_valid[at] = '0;
     for (int pd = 0; pd < NPD; pd++) begin
-      script_intake_ev[pd]  = '0;
-      script_combine_ev[pd] = '0;
+      script_intake_ev[at][pd]  = '0;
+      script_combine_ev[at][pd] = '0;
     end
-    script_snap = 1'b0;
-    script_snap_pd = 0;
-    script_snap_cls = 0;
-  endtask
+    script_snap[at] = 1'b0;
+    script_snap_pd[at] = 0;
+    script_snap_cls[at] = 0;
+    script_expect[at] = 1'b0;
+    script_length++;
+    return at;
+  endfunction
 
   function automatic lve_stat_ev_t stat_event(lve_err_e cls, bit frag, int sent, int dropped);
     stat_event = '{cls: cls, frag: frag, sent_bytes: LEN_W'(sent), drop_bytes: LEN_W'(dropped)};
   endfunction
 
-  task automatic script_watch(int pd, int cls);
-    script_snap = 1'b1;
-    script_snap_pd = pd;
-    script_snap_cls = cls;
-    step(PHASE_SCRIPT);
-    script_intake_valid  = '0;
-    script_combine_valid = '0;
-    repeat (event_latency + read_latency) step(PHASE_SCRIPT);
-    script_clear();
-    step(PHASE_SCRIPT);
-  endtask
+  function automatic void script_watch(int at, int pd, int cls);
+    for (int age = 0; age <= event_latency + read_latency; age++) begin
+      int now = (age == 0) ? at : script_add();
+      script_snap[now] = 1'b1;
+      script_snap_pd[now] = pd;
+      script_snap_cls[now] = cls;
+    end
+    void'(script_add());
+  endfunction
 
-  task automatic script_pair(int pd, lve_stat_ev_t first, lve_stat_ev_t second, int watch_cls);
-    script_clear();
-    script_intake_valid[pd] = 1'b1;
-    script_intake_ev[pd] = first;
-    script_combine_valid[pd] = 1'b1;
-    script_combine_ev[pd] = second;
-    script_watch(pd, watch_cls);
-  endtask
+  function automatic void script_pair(int pd, lve_stat_ev_t first, lve_stat_ev_t second,
+                                      int watch_cls);
+    int at = script_add();
+    script_intake_valid[at][pd] = 1'b1;
+    script_intake_ev[at][pd] = first;
+    script_combine_valid[at][pd] = 1'b1;
+    script_combine_ev[at][pd] = second;
+    script_watch(at, pd, watch_cls);
+  endfunction
 
-  task automatic read_counter(int pd, int cls, output longint frags, output longint bytes);
-    script_clear();
-    script_snap = 1'b1;
-    script_snap_pd = pd;
-    script_snap_cls = cls;
-    step(PHASE_SCRIPT);
-    script_clear();
-    repeat (read_latency - 1) step(PHASE_SCRIPT);
-    frags = longint'(snap_frags);
-    bytes = longint'(snap_bytes);
-  endtask
+  function automatic void script_expect_counter(int pd, int cls, longint frags, longint bytes,
+                                                string what);
+    int at = script_add();
+    script_snap[at] = 1'b1;
+    script_snap_pd[at] = pd;
+    script_snap_cls[at] = cls;
+    for (int wait_cycles = 1; wait_cycles < read_latency; wait_cycles++) at = script_add();
+    script_expect[at] = 1'b1;
+    script_frags[at] = frags;
+    script_bytes[at] = bytes;
+    script_what[at] = $sformatf("%s: pd %0d class %0d", what, pd, cls);
+  endfunction
 
-  task automatic expect_counter(int pd, int cls, longint frags, longint bytes, string what);
-    longint frags_read;
-    longint bytes_read;
-    read_counter(pd, cls, frags_read, bytes_read);
-    check(frags_read == frags, $sformatf(
-          "%s: pd %0d class %0d shows %0d fragments, expected %0d", what, pd, cls, frags_read, frags));
-    check(bytes_read == bytes, $sformatf(
-          "%s: pd %0d class %0d shows %0d bytes, expected %0d", what, pd, cls, bytes_read, bytes));
-  endtask
-
-  task automatic run_same_cycle_cases();
+  function automatic void build_same_cycle_cases();
     lve_err_e first_class;
     lve_err_e second_class;
+    int at;
 
-    first_class  = lve_err_e'($urandom_range(NUM_CLASSES - 1, 1));
-    second_class = lve_err_e'((int'(first_class) % (NUM_CLASSES - 1)) + 1);
+    script_length = 0;
+    first_class   = lve_err_e'($urandom_range(NUM_CLASSES - 1, 1));
+    second_class  = lve_err_e'((int'(first_class) % (NUM_CLASSES - 1)) + 1);
 
     // One class from both sources, watched on that class and on class none
     for (int pass = 0; pass < 2; pass++) begin
@@ -467,32 +473,45 @@ module tb_lve_err_stats;
 
     // The same counter in two cycles running, and a pair on another
     // port-direction in the second
-    script_clear();
-    script_intake_valid[15] = 1'b1;
-    script_intake_ev[15] = stat_event(first_class, 1'b1, 0, 3);
-    script_snap = 1'b1;
-    script_snap_pd = 15;
-    script_snap_cls = int'(first_class);
-    step(PHASE_SCRIPT);
-    script_intake_valid[15] = 1'b0;
-    script_combine_valid[15] = 1'b1;
-    script_combine_ev[15] = stat_event(first_class, 1'b1, 0, 4);
-    script_intake_valid[14] = 1'b1;
-    script_intake_ev[14] = stat_event(first_class, 1'b1, 0, 1);
-    script_combine_valid[14] = 1'b1;
-    script_combine_ev[14] = stat_event(first_class, 1'b1, 0, 2);
-    script_watch(15, int'(first_class));
+    at = script_add();
+    script_intake_valid[at][15] = 1'b1;
+    script_intake_ev[at][15] = stat_event(first_class, 1'b1, 0, 3);
+    script_snap[at] = 1'b1;
+    script_snap_pd[at] = 15;
+    script_snap_cls[at] = int'(first_class);
+    at = script_add();
+    script_combine_valid[at][15] = 1'b1;
+    script_combine_ev[at][15] = stat_event(first_class, 1'b1, 0, 4);
+    script_intake_valid[at][14] = 1'b1;
+    script_intake_ev[at][14] = stat_event(first_class, 1'b1, 0, 1);
+    script_combine_valid[at][14] = 1'b1;
+    script_combine_ev[at][14] = stat_event(first_class, 1'b1, 0, 2);
+    script_watch(at, 15, int'(first_class));
 
-    expect_counter(3, int'(first_class), 4, 32, "one class from both sources");
-    expect_counter(3, int'(ERR_NONE), 0, 600, "one class from both sources");
-    expect_counter(6, int'(first_class), 3, 33, "two classes");
-    expect_counter(6, int'(second_class), 3, 39, "two classes");
-    expect_counter(6, int'(ERR_NONE), 0, 330, "two classes");
-    expect_counter(9, int'(ERR_NONE), 2, 150, "both of class none");
-    expect_counter(12, int'(first_class), 1, 5, "fragment and bytes apart");
-    expect_counter(12, int'(ERR_NONE), 0, 0, "fragment and bytes apart");
-    expect_counter(15, int'(first_class), 2, 7, "two cycles running");
-    expect_counter(14, int'(first_class), 2, 3, "pair beside them");
+    script_expect_counter(3, int'(first_class), 4, 32, "one class from both sources");
+    script_expect_counter(3, int'(ERR_NONE), 0, 600, "one class from both sources");
+    script_expect_counter(6, int'(first_class), 3, 33, "two classes");
+    script_expect_counter(6, int'(second_class), 3, 39, "two classes");
+    script_expect_counter(6, int'(ERR_NONE), 0, 330, "two classes");
+    script_expect_counter(9, int'(ERR_NONE), 2, 150, "both of class none");
+    script_expect_counter(12, int'(first_class), 1, 5, "fragment and bytes apart");
+    script_expect_counter(12, int'(ERR_NONE), 0, 0, "fragment and bytes apart");
+    script_expect_counter(15, int'(first_class), 2, 7, "two cycles running");
+    script_expect_counter(14, int'(first_class), 2, 3, "pair beside them");
+  endfunction
+
+  task automatic run_same_cycle_cases();
+    build_same_cycle_cases();
+    for (int at = 0; at < script_length; at++) begin
+      script_index = at;
+      step(PHASE_SCRIPT);
+      if (script_expect[at]) begin
+        check(snap_frags == STAT_W'(script_frags[at]), $sformatf(
+              "%s shows %0d fragments, expected %0d", script_what[at], snap_frags, script_frags[at]));
+        check(snap_bytes == STAT_W'(script_bytes[at]), $sformatf(
+              "%s shows %0d bytes, expected %0d", script_what[at], snap_bytes, script_bytes[at]));
+      end
+    end
     check(scripted_races >= 9, $sformatf(
           "only %0d scripted snapshots in the cycle of an update", scripted_races));
   endtask
@@ -508,7 +527,8 @@ module tb_lve_err_stats;
     pulses_expected = 0;
     scripted_races = 0;
     sweep_index = 0;
-    script_clear();
+    script_length = 0;
+    script_index = 0;
     rst_n = 1'b1;
     clear_inputs();
     #1;
