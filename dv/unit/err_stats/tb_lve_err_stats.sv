@@ -22,7 +22,8 @@ module tb_lve_err_stats;
     PHASE_PAIRED,
     PHASE_WIDE,
     PHASE_IDLE,
-    PHASE_SWEEP
+    PHASE_SWEEP,
+    PHASE_SCRIPT
   } phase_e;
 
   // DUT
@@ -90,6 +91,24 @@ module tb_lve_err_stats;
   int     racing_snaps;
   int     snaps_checked;
   int     pulses_expected;
+  int     scripted_races;
+
+  // Scripted cycles
+  localparam int SCRIPT_CYCLES = 128;
+
+  logic         [NPD-1:0] script_intake_valid [SCRIPT_CYCLES];
+  lve_stat_ev_t           script_intake_ev    [SCRIPT_CYCLES] [NPD];
+  logic         [NPD-1:0] script_combine_valid[SCRIPT_CYCLES];
+  lve_stat_ev_t           script_combine_ev   [SCRIPT_CYCLES] [NPD];
+  bit                     script_snap         [SCRIPT_CYCLES];
+  int                     script_snap_pd      [SCRIPT_CYCLES];
+  int                     script_snap_cls     [SCRIPT_CYCLES];
+  bit                     script_expect       [SCRIPT_CYCLES];
+  longint                 script_frags        [SCRIPT_CYCLES];
+  longint                 script_bytes        [SCRIPT_CYCLES];
+  string                  script_what         [SCRIPT_CYCLES];
+  int                     script_length;
+  int                     script_index;
 
   function automatic int slot_of(int at);
     return ((at % HISTORY) + HISTORY) % HISTORY;
@@ -194,14 +213,20 @@ module tb_lve_err_stats;
     endcase
 
     for (int pd = 0; pd < NPD; pd++) begin
-      if (phase == PHASE_WIDE) begin
+      if (phase == PHASE_SCRIPT) begin
+        intake_ev[pd]  = script_intake_ev[script_index][pd];
+        combine_ev[pd] = script_combine_ev[script_index][pd];
+      end else if (phase == PHASE_WIDE) begin
         intake_ev[pd]  = widest_event();
         combine_ev[pd] = widest_event();
       end else begin
         intake_ev[pd]  = random_event();
         combine_ev[pd] = random_event();
       end
-      if (phase == PHASE_PAIRED) begin
+      if (phase == PHASE_SCRIPT) begin
+        intake_valid[pd]  = script_intake_valid[script_index][pd];
+        combine_valid[pd] = script_combine_valid[script_index][pd];
+      end else if (phase == PHASE_PAIRED) begin
         if ($urandom_range(1) == 1) combine_ev[pd].cls = intake_ev[pd].cls;
         intake_valid[pd]  = 1'($urandom_range(1));
         combine_valid[pd] = intake_valid[pd];
@@ -228,6 +253,10 @@ module tb_lve_err_stats;
       pd = sweep_index / NUM_CLASSES;
       cls = sweep_index % NUM_CLASSES;
       sweep_index++;
+    end else if (phase == PHASE_SCRIPT) begin
+      snap = script_snap[script_index];
+      pd = script_snap_pd[script_index];
+      cls = script_snap_cls[script_index];
     end else begin
       snap = $urandom_range(99) < 40;
       pd = $urandom_range(NPD - 1);
@@ -244,7 +273,10 @@ module tb_lve_err_stats;
     // The counter takes the events of the next visible cycle at the end of
     // this one, so this snapshot must not show them.
     racing = slot_of(cycle - event_latency + 1);
-    if (frags_delta[racing][pd][cls] != 0 || bytes_delta[racing][pd][cls] != 0) racing_snaps++;
+    if (frags_delta[racing][pd][cls] != 0 || bytes_delta[racing][pd][cls] != 0) begin
+      racing_snaps++;
+      if (phase == PHASE_SCRIPT) scripted_races++;
+    end
   endtask
 
   // ONE CYCLE
@@ -347,6 +379,143 @@ module tb_lve_err_stats;
              event_latency, read_latency, counted_latency);
   endtask
 
+  // SAME-CYCLE CASES
+  // Two events of a port-direction in one cycle are both counted, whether
+  // they share a class or not, and a snapshot in the cycle in which a counter
+  // takes an event holds the value before it. Each case snapshots one counter
+  // that it touches in every cycle from the event until the event shows, so
+  // the per-cycle checks of step() see the snapshot in the cycle of the
+  // update. The totals at the end are worked out from the rules by hand.
+  // The cases are written as a table of cycles and run by one call of step(),
+  // because Verilator copies a task with delays at every call.
+  function automatic int script_add();
+    int at = script_length;
+    script_intake_valid[at] = '0;
+    script_combine_valid[at] = '0;
+    for (int pd = 0; pd < NPD; pd++) begin
+      script_intake_ev[at][pd]  = '0;
+      script_combine_ev[at][pd] = '0;
+    end
+    script_snap[at] = 1'b0;
+    script_snap_pd[at] = 0;
+    script_snap_cls[at] = 0;
+    script_expect[at] = 1'b0;
+    script_length++;
+    return at;
+  endfunction
+
+  function automatic lve_stat_ev_t stat_event(lve_err_e cls, bit frag, int sent, int dropped);
+    stat_event = '{cls: cls, frag: frag, sent_bytes: LEN_W'(sent), drop_bytes: LEN_W'(dropped)};
+  endfunction
+
+  function automatic void script_watch(int at, int pd, int cls);
+    for (int age = 0; age <= event_latency + read_latency; age++) begin
+      int now = (age == 0) ? at : script_add();
+      script_snap[now] = 1'b1;
+      script_snap_pd[now] = pd;
+      script_snap_cls[now] = cls;
+    end
+    void'(script_add());
+  endfunction
+
+  function automatic void script_pair(int pd, lve_stat_ev_t first, lve_stat_ev_t second,
+                                      int watch_cls);
+    int at = script_add();
+    script_intake_valid[at][pd] = 1'b1;
+    script_intake_ev[at][pd] = first;
+    script_combine_valid[at][pd] = 1'b1;
+    script_combine_ev[at][pd] = second;
+    script_watch(at, pd, watch_cls);
+  endfunction
+
+  function automatic void script_expect_counter(int pd, int cls, longint frags, longint bytes,
+                                                string what);
+    int at = script_add();
+    script_snap[at] = 1'b1;
+    script_snap_pd[at] = pd;
+    script_snap_cls[at] = cls;
+    for (int wait_cycles = 1; wait_cycles < read_latency; wait_cycles++) at = script_add();
+    script_expect[at] = 1'b1;
+    script_frags[at] = frags;
+    script_bytes[at] = bytes;
+    script_what[at] = $sformatf("%s: pd %0d class %0d", what, pd, cls);
+  endfunction
+
+  function automatic void build_same_cycle_cases();
+    lve_err_e first_class;
+    lve_err_e second_class;
+    int at;
+
+    script_length = 0;
+    first_class   = lve_err_e'($urandom_range(NUM_CLASSES - 1, 1));
+    second_class  = lve_err_e'((int'(first_class) % (NUM_CLASSES - 1)) + 1);
+
+    // One class from both sources, watched on that class and on class none
+    for (int pass = 0; pass < 2; pass++) begin
+      script_pair(3, stat_event(first_class, 1'b1, 100, 7), stat_event(first_class, 1'b1, 200, 9),
+                  (pass == 0) ? int'(first_class) : int'(ERR_NONE));
+    end
+
+    // Two classes, watched on each and on class none
+    for (int pass = 0; pass < 3; pass++) begin
+      script_pair(
+          6, stat_event(first_class, 1'b1, 50, 11), stat_event(second_class, 1'b1, 60, 13),
+          (pass == 0) ? int'(first_class) : (pass == 1) ? int'(second_class) : int'(ERR_NONE));
+    end
+
+    // Both of class none
+    script_pair(9, stat_event(ERR_NONE, 1'b1, 70, 0), stat_event(ERR_NONE, 1'b1, 80, 0),
+                int'(ERR_NONE));
+
+    // One class, the fragment from one source and the bytes from the other
+    script_pair(12, stat_event(first_class, 1'b0, 0, 5), stat_event(first_class, 1'b1, 0, 0),
+                int'(first_class));
+
+    // The same counter in two cycles running, and a pair on another
+    // port-direction in the second
+    at = script_add();
+    script_intake_valid[at][15] = 1'b1;
+    script_intake_ev[at][15] = stat_event(first_class, 1'b1, 0, 3);
+    script_snap[at] = 1'b1;
+    script_snap_pd[at] = 15;
+    script_snap_cls[at] = int'(first_class);
+    at = script_add();
+    script_combine_valid[at][15] = 1'b1;
+    script_combine_ev[at][15] = stat_event(first_class, 1'b1, 0, 4);
+    script_intake_valid[at][14] = 1'b1;
+    script_intake_ev[at][14] = stat_event(first_class, 1'b1, 0, 1);
+    script_combine_valid[at][14] = 1'b1;
+    script_combine_ev[at][14] = stat_event(first_class, 1'b1, 0, 2);
+    script_watch(at, 15, int'(first_class));
+
+    script_expect_counter(3, int'(first_class), 4, 32, "one class from both sources");
+    script_expect_counter(3, int'(ERR_NONE), 0, 600, "one class from both sources");
+    script_expect_counter(6, int'(first_class), 3, 33, "two classes");
+    script_expect_counter(6, int'(second_class), 3, 39, "two classes");
+    script_expect_counter(6, int'(ERR_NONE), 0, 330, "two classes");
+    script_expect_counter(9, int'(ERR_NONE), 2, 150, "both of class none");
+    script_expect_counter(12, int'(first_class), 1, 5, "fragment and bytes apart");
+    script_expect_counter(12, int'(ERR_NONE), 0, 0, "fragment and bytes apart");
+    script_expect_counter(15, int'(first_class), 2, 7, "two cycles running");
+    script_expect_counter(14, int'(first_class), 2, 3, "pair beside them");
+  endfunction
+
+  task automatic run_same_cycle_cases();
+    build_same_cycle_cases();
+    for (int at = 0; at < script_length; at++) begin
+      script_index = at;
+      step(PHASE_SCRIPT);
+      if (script_expect[at]) begin
+        check(snap_frags == STAT_W'(script_frags[at]), $sformatf(
+              "%s shows %0d fragments, expected %0d", script_what[at], snap_frags, script_frags[at]));
+        check(snap_bytes == STAT_W'(script_bytes[at]), $sformatf(
+              "%s shows %0d bytes, expected %0d", script_what[at], snap_bytes, script_bytes[at]));
+      end
+    end
+    check(scripted_races >= 9, $sformatf(
+          "only %0d scripted snapshots in the cycle of an update", scripted_races));
+  endtask
+
   // SEQUENCE
   initial begin
     passed = 0;
@@ -356,7 +525,10 @@ module tb_lve_err_stats;
     racing_snaps = 0;
     snaps_checked = 0;
     pulses_expected = 0;
+    scripted_races = 0;
     sweep_index = 0;
+    script_length = 0;
+    script_index = 0;
     rst_n = 1'b1;
     clear_inputs();
     #1;
@@ -368,7 +540,11 @@ module tb_lve_err_stats;
       apply_reset();
       clear_model();
       cycle = HISTORY;
+      run_same_cycle_cases();
 
+      apply_reset();
+      clear_model();
+      cycle = HISTORY;
       run_phase(PHASE_MIXED, 3000);
       run_phase(PHASE_PAIRED, 2000);
       run_phase(PHASE_SPARSE, 2000);
