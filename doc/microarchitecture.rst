@@ -49,17 +49,17 @@ The intake owns one counter per credit and stops accepting (DS) or starts the
 contract rule (US) when one runs out. Each return is a one-cycle pulse, at
 most one per source per cycle.
 
-============  ===================  ==================  =============================
-credit        taken by the intake  returned by          pulse
-============  ===================  ==================  =============================
-FIFO entry    every beat           combine              ``fifo_pop``
-record        every fragment       combine              ``record_free`` (last beat gone)
-op queue      every fragment/mark  port control         ``op_pop``
-decision      every fragment       CB generator         ``dec_pop``
-ring slot     every tick           CB generator         ``ring_cancel`` (block not requested)
-ring slot                          combine              ``ring_free`` (slot freed)
-DS backlog    every DS tick        keystream scheduler  granted or cancelled (internal)
-============  ===================  ==================  =============================
+============  ===================  ===================  =============================
+credit        taken by the intake  returned by           pulse
+============  ===================  ===================  =============================
+FIFO entry    every beat           combine               ``fifo_pop``
+record        every fragment       combine               ``record_free`` (last beat gone)
+op queue      every fragment/mark  port control          ``op_pop``
+decision      every fragment       CB generator          ``dec_pop``
+ring slot     every tick           CB generator          ``ring_cancel`` (block not requested)
+ring slot                          combine               ``ring_free`` (slot freed)
+DS backlog    every DS tick        keystream scheduler   granted or cancelled (internal)
+============  ===================  ===================  =============================
 
 The US FIFO keeps one entry in reserve for a contract terminator.
 
@@ -70,26 +70,26 @@ Unit interfaces
 tracker (``lve_frame_tracker``) and the fragment checks of classes 1 to 4,
 the length rule and the credits.
 
-===================  ====  =============================================
-port                 dir   meaning
-===================  ====  =============================================
-s_tvalid_i ...       in    the input stream, TUSER as ``lve_tuser_t``
-s_tready_o           out   DS only, tied high and unused on US
-ready_i              in    engine initialized and self-test passed
-frame_len_i          in    frame length register of the direction
-stamp_i              in    cycle stamp
-op_valid_o, op_o     out   ``lve_op_t`` to the port's merge lane
-op_pop_i             in    credit return
-beat_valid_o, beat_o out   ``lve_beat_t`` to the combine unit
-tick_valid_o, tick_o out   ``lve_tick_t`` to the CB generator (and DS backlog)
-fifo_pop_i           in    credit returns
-record_free_i        in
-dec_pop_i            in
-ring_cancel_i        in
-ring_free_i          in
-backlog_ok_i         in    DS: the engine backlog has room for this cycle
-stat_valid_o, stat_o out   ``lve_stat_ev_t`` for drops seen at intake
-===================  ====  =============================================
+====================  ====  =============================================
+port                  dir   meaning
+====================  ====  =============================================
+s_tvalid_i ...        in    the input stream, TUSER as ``lve_tuser_t``
+s_tready_o            out   DS only, tied high and unused on US
+ready_i               in    engine initialized and self-test passed
+frame_len_i           in    frame length register of the direction
+stamp_i               in    cycle stamp
+op_valid_o, op_o      out   ``lve_op_t`` to the port's merge lane
+op_pop_i              in    credit return
+beat_valid_o, beat_o  out   ``lve_beat_t`` to the combine unit
+tick_valid_o, tick_o  out   ``lve_tick_t`` to the CB generator (and DS backlog)
+fifo_pop_i            in    credit returns
+record_free_i         in
+dec_pop_i             in
+ring_cancel_i         in
+ring_free_i           in
+backlog_ok_i          in    DS: the engine backlog has room for this cycle
+stat_valid_o, stat_o  out   ``lve_stat_ev_t`` for drops seen at intake
+====================  ====  =============================================
 
 Records are numbered by a running fragment counter modulo the record count,
 so the combine unit and CB generator see them in order. Marks take a FIFO
@@ -102,24 +102,24 @@ into one in-order pipeline: hash, classify (``lve_pid_classifier``), select
 decide. It keeps each direction's frame state (confirmed count and whether
 one exists) from the ops that pass the merge.
 
-=====================  ====  ===========================================
-port                   dir   meaning
-=====================  ====  ===========================================
-ds_op_valid_i, ds_op_i in    DS lane, ``lve_op_t``
-us_op_valid_i, us_op_i in    US lane
-ds_op_pop_o            out   credit return to the DS intake
-us_op_pop_o            out   credit return to the US intake
-cmd_valid_i, cmd_i     in    ``lve_cmd_t``, held until cmd_ready_o
-cmd_ready_o            out
-rsp_valid_o, rsp_o     out   ``lve_cmd_rsp_t``, one pulse per command
-us_policy_i            in    US policy bits, one per class
-ds_dec_valid_o         out   ``lve_decision_t`` per fragment, in order
-ds_dec_o               out
-us_dec_valid_o         out
-us_dec_o               out
-init_done_o            out   reset clearing sweep finished
-zeroizing_o            out   a zeroize sweep is running
-=====================  ====  ===========================================
+======================  ====  ===========================================
+port                    dir   meaning
+======================  ====  ===========================================
+ds_op_valid_i, ds_op_i  in    DS lane, ``lve_op_t``
+us_op_valid_i, us_op_i  in    US lane
+ds_op_pop_o             out   credit return to the DS intake
+us_op_pop_o             out   credit return to the US intake
+cmd_valid_i, cmd_i      in    ``lve_cmd_t``, held until cmd_ready_o
+cmd_ready_o             out
+rsp_valid_o, rsp_o      out   ``lve_cmd_rsp_t``, one pulse per command
+us_policy_i             in    US policy bits, one per class
+ds_dec_valid_o          out   ``lve_decision_t`` per fragment, in order
+ds_dec_o                out
+us_dec_valid_o          out
+us_dec_o                out
+init_done_o             out   reset clearing sweep finished
+zeroizing_o             out   a zeroize sweep is running
+======================  ====  ===========================================
 
 ``lve_cb_gen #(CFG, DIR)``, one per port-direction, pairs each tick with its
 fragment's decision (both arrive in fragment order) and either requests the
@@ -336,14 +336,14 @@ merge. We check that:
 * a key read never meets a key write, an aged command is taken at once, and
   a command in flight is always in the pipeline or its sweep.
 
-=====================  =================================  ==============  ======
-run                    size                               states          time
-=====================  =================================  ==============  ======
-plain                  3 requests in flight, no           5.0 million     2 min
+=====================  ==================================  ==============  ======
+run                    size                                states          time
+=====================  ==================================  ==============  ======
+plain                  3 requests in flight, no            5.0 million     2 min
                        classifier commands or zeroize
-IN_FLIGHT=2,           2 requests in flight, classifier   5.7 million     2 min
+IN_FLIGHT=2,           2 requests in flight, classifier    5.7 million     2 min
 CLS_COMMANDS, ZEROIZE  insert, delete and modify, zeroize
-=====================  =================================  ==============  ======
+=====================  ==================================  ==============  ======
 
 Both runs use one ONU with one port ID, two slots, frame counts 0 and 1 (only
 1 is confirmed), a grace of one frame, one-block fragments at block index 0
