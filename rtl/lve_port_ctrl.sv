@@ -496,6 +496,15 @@ module lve_port_ctrl #(
     );
   end
 
+  // POLICY BY CLASS
+  // The class indexes a copy of the policy bits widened to every code of the
+  // class type, so that no read of them can pass their end.
+  localparam int unsigned POLICY_W = 1 << $bits(lve_err_e);
+
+  logic [POLICY_W-1:0] policy_by_class;
+
+  assign policy_by_class = POLICY_W'(us_policy_i);
+
   always_comb begin
     err = key_q.err;
     if (err == ERR_NONE && key_q.keyed && !mark_ok[flow_q[5].dir]) begin
@@ -507,7 +516,7 @@ module lve_port_ctrl #(
     end
     if (err == ERR_NONE) begin
       action = crypt ? ACT_CRYPT : ACT_CLEAR;
-    end else if (flow_q[5].dir == DIR_DS || err > ERR_REUSE || us_policy_i[err]) begin
+    end else if (flow_q[5].dir == DIR_DS || err > ERR_REUSE || policy_by_class[err]) begin
       action = ACT_DROP;
     end else begin
       action = ACT_CLEAR;

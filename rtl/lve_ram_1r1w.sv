@@ -38,9 +38,24 @@ module lve_ram_1r1w #(
       end
     end
 
+    // A depth that is not a power of two is read through an AND-OR tree, so
+    // that no read can pass the end of the array.
+    logic [WIDTH-1:0] rd_word;
+
+    if (DEPTH == (1 << ADDR_W)) begin : g_index_read
+      assign rd_word = mem_q[rd_addr_i];
+    end else begin : g_select_read
+      always_comb begin
+        rd_word = '0;
+        for (int entry = 0; entry < DEPTH; entry++) begin
+          rd_word = rd_word | ({WIDTH{rd_addr_i == ADDR_W'(entry)}} & mem_q[entry]);
+        end
+      end
+    end
+
     always_ff @(posedge clk_i) begin
       if (rd_en_i) begin
-        rd_data_q <= mem_q[rd_addr_i];
+        rd_data_q <= rd_word;
       end
     end
 
