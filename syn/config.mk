@@ -20,3 +20,10 @@ export GDS_ALLOW_EMPTY = fake.*
 # FLOORPLAN
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+
+# RESET
+# The reset is buffered only when placement repairs the design, so the steps
+# before it time data pins alone.
+export PRE_FLOORPLAN_TCL = $(DESIGN_DIR)/reset_untimed.tcl
+export POST_FLOORPLAN_TCL = $(DESIGN_DIR)/reset_timed.tcl
+export PRE_GLOBAL_PLACE_TCL = $(DESIGN_DIR)/reset_untimed.tcl
