@@ -56,9 +56,17 @@ module lve_ram_1r1w #(
     logic [PADDED_WIDTH-1:0] padded_wr_data;
     logic [PADDED_WIDTH-1:0] bank_rd_data[BANKS];
 
-    assign rd_macro_addr  = MACRO_ADDR_W'(rd_addr_i);
-    assign wr_macro_addr  = MACRO_ADDR_W'(wr_addr_i);
-    assign padded_wr_data = PADDED_WIDTH'(wr_data_i);
+    assign rd_macro_addr = MACRO_ADDR_W'(rd_addr_i);
+    assign wr_macro_addr = MACRO_ADDR_W'(wr_addr_i);
+
+    // Fill the unused columns with the top data bit rather than zeros, and
+    // drive the write mask from the write enable. Constants here each become
+    // a tie cell at the macro's pin edge, where they crowd out pin access.
+    if (PADDED_WIDTH > WIDTH) begin : g_pad
+      assign padded_wr_data = {{(PADDED_WIDTH - WIDTH) {wr_data_i[WIDTH-1]}}, wr_data_i};
+    end else begin : g_no_pad
+      assign padded_wr_data = wr_data_i;
+    end
 
     if (BANKS > 1) begin : g_bank_select
       logic [BANK_W-1:0] rd_bank_q;
@@ -99,7 +107,7 @@ module lve_ram_1r1w #(
               .wen_in   (wr_select),
               .waddr_in (wr_macro_addr),
               .wdata_in (padded_wr_data[c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in ('1)
+              .wmask_in ({MACRO_WIDTH{wr_select}})
           );
         end else begin : g_64x64
           fakeregfile_64x64 u_macro (
@@ -111,7 +119,7 @@ module lve_ram_1r1w #(
               .wen_in   (wr_select),
               .waddr_in (wr_macro_addr),
               .wdata_in (padded_wr_data[c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in ('1)
+              .wmask_in ({MACRO_WIDTH{wr_select}})
           );
         end
       end
