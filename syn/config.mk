@@ -27,3 +27,6 @@ export PLACE_DENSITY = 0.60
 export PRE_FLOORPLAN_TCL = $(DESIGN_DIR)/reset_untimed.tcl
 export POST_FLOORPLAN_TCL = $(DESIGN_DIR)/reset_timed.tcl
 export PRE_GLOBAL_PLACE_TCL = $(DESIGN_DIR)/reset_untimed.tcl
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/final_figures.tcl
