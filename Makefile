@@ -147,7 +147,7 @@ pnr:
 	$(call SYNTH,$(LAYOUT_TOP),$(RTL_FILES) $(LAYOUT_FILES),$(SDC),$(LAYOUT_SYNTH)) \
 	  2>&1 | tee $(LAYOUT_SYNTH)/synth.log; [ $${PIPESTATUS[0]} -eq 0 ]
 	$(call PNR,$(abspath $(LAYOUT_SYNTH)/$(LAYOUT_TOP).v),$(SDC),$(LAYOUT_WORK),finish)
-	$(call PNR_CHECK,$(LAYOUT_WORK))
+	python3 syn/check_layout.py $(call PNR_REPORTS,$(LAYOUT_WORK)) $(call PNR_RESULTS,$(LAYOUT_WORK))
 	$(call EQ,$(LAYOUT_TOP),$(RTL_FILES) $(LAYOUT_FILES),$(call PNR_RESULTS,$(LAYOUT_WORK))/6_final.v,$(LAYOUT_SYNTH)/stages,$(BUILD)/eq/$(LAYOUT_TOP))
 
 # COVERAGE
