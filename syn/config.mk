@@ -21,6 +21,12 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 
+# REPAIR
+# Repairs on estimated wires aim a little past zero, because extraction after
+# the router moves slack by some picoseconds either way.
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 5
+
 # RESET
 # The reset is buffered only when placement repairs the design, so the steps
 # before it time data pins alone.
