@@ -29,9 +29,7 @@ SYNTH_MET = grep 'FLOW-040' $(1) | grep -qE 'is met|no timed path'
 # laid where the stock flow's synthesis would write them, and make is told
 # they are old, so that the flow starts at the floorplan. Because of that the
 # flow would keep the stages of an earlier run, so the work folder is cleared
-# first. PNR_ALIGN_VIRTUAL_CLOCKS has laypnr give the virtual clock of the
-# port delays the latency of the tree; OpenROAD would need a
-# set_clock_latency on it instead.
+# first.
 PNR_RESULTS = $(1)/results/asap7/$(LAYOUT_NICKNAME)/base
 define PNR
 rm -rf $(3)
@@ -40,7 +38,6 @@ cp $(1) $(call PNR_RESULTS,$(3))/1_2_yosys.v
 cp $(2) $(call PNR_RESULTS,$(3))/1_2_yosys.sdc
 $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(3) OPENROAD_EXE=$(PNR_TOOL) SYNTH_NETLIST_FILES=$(1) NUM_CORES=$(NPROC) \
-	PNR_ALIGN_VIRTUAL_CLOCKS=1 \
 	-o $(call PNR_RESULTS,$(3))/1_2_yosys.v -o $(call PNR_RESULTS,$(3))/1_2_yosys.sdc $(4)
 endef
 
