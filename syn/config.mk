@@ -20,3 +20,19 @@ export GDS_ALLOW_EMPTY = fake.*
 # FLOORPLAN
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+
+# REPAIR
+# Repairs on estimated wires aim a little past zero, because extraction after
+# the router moves slack by some picoseconds either way.
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 5
+
+# RESET
+# The reset is buffered only when placement repairs the design, so the steps
+# before it time data pins alone.
+export PRE_FLOORPLAN_TCL = $(DESIGN_DIR)/reset_untimed.tcl
+export POST_FLOORPLAN_TCL = $(DESIGN_DIR)/reset_timed.tcl
+export PRE_GLOBAL_PLACE_TCL = $(DESIGN_DIR)/reset_untimed.tcl
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/final_figures.tcl
