@@ -228,14 +228,14 @@ Timing
 ------
 
 ``make synth`` synthesizes the default build at the ASAP7 slow corner (RVT,
-SS) against ``syn/lve.sdc``. The last run gave 1,158,774 cells, 286,025 of
-them registers, and met the 1.876 ns clock with 77 ps to spare by the
+SS) against ``syn/lve.sdc``. The last run gave 1,171,724 cells, 286,025 of
+them registers, and met the 1.876 ns clock with 65 ps to spare by the
 synthesis tool's estimate of the layout. Its latest path runs from the cycle
-counter into the queue state of the keystream scheduler. The run before the
-statistics rebuild met the clock with 92 ps, and the one before the
-scheduler's rank was changed to signed slack with 59 ps, both with the latest
-path inside the scheduler. Only the single latest path is recorded, and no
-layout timing exists yet.
+counter into the queue state of the keystream scheduler. Earlier runs met the
+clock with 77 ps (after the statistics rebuild), 92 ps (before it) and 59 ps
+(before the scheduler's rank was changed to signed slack), each with the
+latest path inside the scheduler. Only the single latest path is recorded.
+The layout build's timing after the router is under "Layout" below.
 
 The area is dominated by the AES pipelines, the FIFOs of the CB generators
 (which hold whole decisions with their keys), the record arrays and keystream
@@ -253,6 +253,7 @@ design                   RTL     cells      registers  slack
 =======================  ======  =========  =========  =====
 default build            before  1,155,064  287,777    92 ps
 default build            after   1,158,774  286,025    77 ps
+default build            last    1,171,724  286,025    65 ps
 ``lve_err_stats`` alone  before  84,305     21,819     62 ps
 ``lve_err_stats`` alone  after   99,109     20,075     99 ps
 =======================  ======  =========  =========  =====
@@ -262,29 +263,23 @@ change gave 1,153,294 cells, 287,777 registers and 118 ps. The statistics
 rebuild therefore adds 5,480 cells to the default build, against 14,804 in
 the unit alone. We have not traced the difference. The flat build can
 optimize across the borders of the unit, which a synthesis of the unit alone
-cannot.
+cannot. The last row adds the reads of the flop RAMs and of the policy bits
+that no longer warn (below) and the register-file mask drive of the layout,
+which together cost 12,950 cells.
 
 Synthesis warnings
 ------------------
 
-The log of ``make synth`` on the default build prints two warnings. Each
-says that a read at a register index could pass the end of an array whose
-size is not a power of two, where the netlist may then give any value.
-Neither index leaves its range in operation.
+The log of ``make synth`` on the default build prints no warning. Three
+reads used to warn that an index could pass the end of an array whose size
+is not a power of two, although none leaves its range in operation:
 
-* The delay RAM of each US combine unit (``lve_ram_1r1w``, 24 entries in
-  flops) is read at the delay line's read pointer. The pointer is 5 bits
-  wide and wraps after entry 23, and an assertion in ``lve_combine`` checks
-  that both pointers stay below the depth. The RAM reads its array by the
-  address as given, so the warning goes only with a guarded read in
-  ``lve_ram_1r1w`` or a RAM of 32 entries, neither of which we have made.
-* ``lve_port_ctrl`` reads the US policy bit of the decided class (12 bits,
-  at a 4-bit class). The same condition first tests that the class is at
-  most reuse (7), so no other class reaches the read, but synthesis does not
-  take that test into account.
-
-The side arrays of the delay line (the first-beat flag and the record number
-of each entry) are read by constant index and give no warning.
+* The side arrays of the US delay line (the first-beat flag and the record
+  number of each entry) are read by constant index.
+* A flop RAM whose depth is not a power of two (the 24-entry US delay RAM in
+  ``lve_ram_1r1w``) is read through an AND-OR tree of address compares.
+* ``lve_port_ctrl`` reads the US policy bit of the decided class from a copy
+  of the policy widened to every class code.
 
 Protocol models
 ---------------
