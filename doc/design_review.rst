@@ -70,8 +70,8 @@ The covering tests are make targets, or a case inside one.
        one cycle, about 2.0 ns against 1.876 ns.
      - timing
      - The window end E is computed at the announcement and stored.
-     - ``make synth`` (clock met with 59 ps to spare by the synthesis
-       estimate)
+     - ``make synth`` (default build, clock met with 65 ps to spare by the
+       synthesis estimate, latest path inside the keystream scheduler)
    * - R8
      - The US delay FIFO was sized at 48 entries where the contract needs
        16, crossing the flop limit.
