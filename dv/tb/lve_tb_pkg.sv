@@ -976,8 +976,13 @@ package lve_tb_pkg;
     longint unsigned      latency_max;
     longint unsigned      latency_beats;
     longint unsigned      held_beats;
-    bit                   keystream_seen[bit [64:0]];
-    int                   keystream_limit = 400000;
+    bit [64:0]            keystream_blocks[longint unsigned];  // first half to {paired, second half}
+    bit                   keystream_spill[bit [127:0]];  // blocks whose first half came before
+    bit                   keystream_open[PD_COUNT];
+    bit [63:0]            keystream_first[PD_COUNT];
+    int                   keystream_beat[PD_COUNT];
+    string                keystream_where[PD_COUNT];
+    longint unsigned      keystream_recorded;
     int                   probes_recovered;
     int                   probes_missed;
     bit                   campaign;  // recovery misses are counted, not failed
@@ -1207,6 +1212,32 @@ package lve_tb_pkg;
       out_bad[pd] = 0;
     endfunction
 
+    // RULE 1 RECORD
+    // Every keystream block is kept under its first half. A block that ends after its first half
+    // matches any block with that first half. Two blocks that share only their first half are
+    // distinct and the later one goes to the spill array.
+    function void record_block(bit [63:0] first, bit paired, bit [63:0] second, string where);
+      keystream_recorded++;
+      if (!keystream_blocks.exists(first)) begin
+        keystream_blocks[first] = {paired, second};
+      end else if (paired && keystream_blocks[first][64] && keystream_blocks[first][63:0] != second &&
+                   !keystream_spill.exists({first, second})) begin
+        keystream_spill[{first, second}] = 1'b1;
+      end else begin
+        lve_log::fail({where, " keystream"}, "never repeated",
+                      $sformatf("%016h%s again", first, paired ? $sformatf("%016h", second) : ""));
+      end
+    endfunction
+
+    function void close_block(int pd);
+      if (keystream_open[pd]) record_block(keystream_first[pd], 1'b0, '0, keystream_where[pd]);
+      keystream_open[pd] = 1'b0;
+    endfunction
+
+    function void close_blocks();
+      for (int pd = 0; pd < PD_COUNT; pd++) close_block(pd);
+    endfunction
+
     function void compare(int port, int dir, expected_t item, logic [63:0] data, logic [7:0] keep,
                           bit last, logic [63:0] user, longint unsigned cycle);
       int pd = 2 * port + dir;
@@ -1221,13 +1252,21 @@ package lve_tb_pkg;
         lve_log::checks++;
       end
 
-      // rule 1: a keystream half seen twice means a counter block was reused
-      if ((item.flags & BEAT_CRYPT) && keep == 8'hFF && ok &&
-          keystream_seen.size() < keystream_limit) begin
-        bit [64:0] key = {1'(item.beat), data ^ item.in_data};
-        if (keystream_seen.exists(key))
-          lve_log::fail({where, " keystream"}, "never repeated", $sformatf("%016h again", key[63:0]));
-        keystream_seen[key] = 1'b1;
+      // rule 1: a keystream block seen twice means a counter block was reused
+      if ((item.flags & BEAT_CRYPT) && keep == 8'hFF && ok) begin
+        bit [63:0] half = data ^ item.in_data;
+        if (item.beat % 2 == 0) begin
+          close_block(pd);
+          keystream_open[pd] = 1'b1;
+          keystream_first[pd] = half;
+          keystream_beat[pd] = item.beat;
+          keystream_where[pd] = where;
+        end else if (keystream_open[pd] && keystream_beat[pd] == item.beat - 1) begin
+          record_block(keystream_first[pd], 1'b1, half, keystream_where[pd]);
+          keystream_open[pd] = 1'b0;
+        end
+      end else begin
+        close_block(pd);
       end
 
       // rule 2: encrypted port IDs leave DS under a key
@@ -1909,6 +1948,7 @@ package lve_tb_pkg;
 
     task final_checks();
       int irq_expected, irq_status;
+      scoreboard.close_blocks();
       check_counters(irq_expected);
       if (command_done_seen) irq_expected |= lve_reg("IRQ_CMD_DONE");
       apb.read(reg_addr("IRQ_STATUS"), irq_status);
