@@ -603,6 +603,10 @@ package lve_tb_tests_pkg;
                      $sformatf("at least %0d", lve_model_blocks()), $sformatf("%0d", total_blocks));
       lve_log::note($sformatf("%0d blocks issued, %0d needed by the traffic", total_blocks,
                               lve_model_blocks()));
+      lve_log::note($sformatf("%0d keystream blocks recorded for rule 1, %0d sharing a first half",
+                              env.scoreboard.keystream_recorded, env.scoreboard.keystream_spill.size()));
+      lve_log::check_value("keystream blocks recorded for rule 1", lve_model_blocks(),
+                           env.scoreboard.keystream_recorded);
       class_total(lve_reg("CLASS_DEADLINE"), deadline);
       lve_log::check_value("deadline misses", 0, deadline);
     endtask
