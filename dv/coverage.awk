@@ -2,46 +2,92 @@ BEGIN {
     FS = "[:,]"
 }
 
+# Each build names a file by its own relative path, so the path is reduced to
+# its place in the tree before the builds are joined.
+function canonical(path,    parts, count, part, kept, depth, result) {
+    count = split(path, parts, "/")
+    depth = 0
+    for (part = 1; part <= count; part++) {
+        if (parts[part] == "" || parts[part] == ".") {
+            continue
+        }
+        if (parts[part] == ".." && depth > 0 && kept[depth] != "..") {
+            depth--
+        } else {
+            kept[++depth] = parts[part]
+        }
+    }
+    result = ""
+    for (part = 1; part <= depth; part++) {
+        result = result (part > 1 ? "/" : "") kept[part]
+    }
+    return result
+}
+
+$1 == "TN" || $1 == "end_of_record" || $1 == "LF" || $1 == "LH" {
+    next
+}
+
 # Testbench files and the macro models are left out.
 $1 == "SF" {
-    design = ($2 ~ /(^|\/)rtl\// && $2 !~ /\/macros\//)
+    current = canonical(substr($0, 4))
+    design = (current ~ /(^|\/)rtl\// && current !~ /\/macros\//)
+    next
 }
 
-design && $1 == "DA" {
-    key = FILENAME ":" current ":" $2
-    found[key] = 1
-    if ($3 > 0) {
-        hit[key] = 1
+$1 == "DA" && NF == 3 {
+    if (design) {
+        key = current ":" $2
+        lines_found[key] = 1
+        if ($3 > 0) {
+            lines_hit[key] = 1
+        }
     }
+    next
 }
 
-design && $1 == "BRF" {
-    branches += $2
+# Branch points are counted per instance, as Verilator reports them.
+$1 == "BRDA" && NF == 5 {
+    next
 }
 
-design && $1 == "BRH" {
-    branches_hit += $2
+$1 == "BRF" && NF == 2 {
+    if (design) {
+        branches += $2
+    }
+    next
 }
 
-$1 == "SF" {
-    current = $2
+$1 == "BRH" && NF == 2 {
+    if (design) {
+        branches_covered += $2
+    }
+    next
+}
+
+{
+    printf "coverage: line %d of %s not understood: %s\n", FNR, FILENAME, $0
+    unparsed++
 }
 
 END {
-    for (key in found) {
+    if (unparsed > 0) {
+        exit 1
+    }
+    for (key in lines_found) {
         lines++
     }
-    for (key in hit) {
-        lines_hit++
+    for (key in lines_hit) {
+        lines_covered++
     }
     if (lines == 0 || branches == 0) {
         print "coverage: no design lines or branches in the data"
         exit 1
     }
-    line_percent = 100 * lines_hit / lines
-    branch_percent = 100 * branches_hit / branches
+    line_percent = 100 * lines_covered / lines
+    branch_percent = 100 * branches_covered / branches
     printf "coverage: lines %.1f%% (%d/%d), branches %.1f%% (%d/%d)\n", \
-        line_percent, lines_hit, lines, branch_percent, branches_hit, branches
+        line_percent, lines_covered, lines, branch_percent, branches_covered, branches
     if (line_percent < min || branch_percent < min) {
         printf "coverage: below %d%%\n", min
         exit 1
