@@ -1,6 +1,6 @@
 # TOP-LEVEL TESTS
 # Each target runs one test of dv/tb on one build at its seeds. The simulator
-# runs by default; TB_TOOL=verilator runs the same testbench in Verilator.
+# runs by default, and TB_TOOL=verilator runs the same testbench in Verilator.
 BUILD ?= build
 VERILATOR ?= verilator
 VERILATOR_RUN_FLAGS ?= +verilator+rand+reset+2
@@ -53,13 +53,28 @@ test-model: $(TB_BUILD)/lve_model_check
 	@grep -qx pass $(TB_BUILD)/results/model-check.result
 
 # VERILATOR BUILDS
+# One build of a configuration serves every test on it. Only the code that is
+# evaluated every cycle is optimized, and the slow code (constructors, initial
+# blocks) stays at Verilator's -O0. An -O in -CFLAGS would reach both, so the
+# levels go in through OPT_FAST and OPT_GLOBAL.
+TB_VERILATOR_OPT ?= -O1
+TB_VERILATOR_FLAGS = --binary --timing --assert --x-assign unique --x-initial unique \
+	-j $(or $(NPROC),2) \
+	-Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "OPT_FAST=$(TB_VERILATOR_OPT) OPT_GLOBAL=-O2"
+
+# $(call TB_VERILATE,configuration,extra options)
+define TB_VERILATE
+@mkdir -p $(@D)
+@echo "verilator build of $(1)$(if $(2), with $(2))"
+@start=$$(date +%s); \
+  $(VERILATOR) $(TB_VERILATOR_FLAGS) $(2) -F dv/tb/tb_$(1).f --top-module $(TB_TOP) -Mdir $(@D) \
+    -o Vtb $(abspath $(TB_MODEL_SRCS)) -CFLAGS "-I$(abspath include) -I$(abspath dv/model)" \
+    -LDFLAGS "-lcrypto" > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }; \
+  echo "verilator build of $(1): $$(( $$(date +%s) - start )) s"
+endef
+
 $(TB_BUILD)/verilator-%/Vtb: $(TB_SOURCES) $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
-	@mkdir -p $(@D)
-	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j $(or $(NPROC),2) \
-	  -Wno-fatal -Wno-lint -Wno-style \
-	  -F dv/tb/tb_$*.f --top-module $(TB_TOP) -Mdir $(@D) -o Vtb $(abspath $(TB_MODEL_SRCS)) \
-	  -CFLAGS "-O2 -I$(abspath include) -I$(abspath dv/model)" -LDFLAGS "-lcrypto" \
-	  > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
+	$(call TB_VERILATE,$*)
 
 # MUTANT TEST
 # The random test on the smoke build, in the generic form of dv/tests.mk, so
@@ -117,7 +132,7 @@ endef
 define TB_RUN
 @mkdir -p $(TB_BUILD)
 @status=0; for seed in $(3); do \
-  log=$(TB_BUILD)/$(1)-$(2)-$(TB_TOOL)-$$seed.log; \
+  log=$(TB_BUILD)/$(1)-$(2)-$(TB_TOOL)-$$seed.log; start=$$(date +%s); \
   if [ "$(TB_TOOL)" = verilator ]; then \
     $(TB_BUILD)/verilator-$(1)/Vtb +verilator+seed+$$seed $(VERILATOR_RUN_FLAGS) \
       +LVE_TEST=$(2) +SEED=$$seed $(4) > $$log 2>&1; \
@@ -128,12 +143,13 @@ define TB_RUN
   code=$$?; \
   if [ $$code -eq 0 ] && grep -Eq '$(PASS_LINE)' $$log; then result=pass; else result=fail; status=1; fi; \
   mkdir -p $(TB_BUILD)/results; echo $$result > $(TB_BUILD)/results/$(1)-$(2)-$(TB_TOOL)-$$seed.result; \
-  echo "$(2) on $(1), seed $$seed: $$result ($$log)"; \
+  echo "$(2) on $(1) in $(TB_TOOL), seed $$seed: $$result in $$(( $$(date +%s) - start )) s ($$log)"; \
   [ $$result = pass ] || grep -E '^(ERROR|FATAL|%Error|%Fatal)' $$log | head -10; \
 done; exit $$status
 endef
 
-TB_DEPS = $(TB_MODEL) $(if $(filter verilator,$(TB_TOOL)),$(TB_BUILD)/verilator-$(1)/Vtb)
+# $(call TB_DEPS,build,tool or empty for TB_TOOL)
+TB_DEPS = $(TB_MODEL) $(if $(filter verilator,$(or $(2),$(TB_TOOL))),$(TB_BUILD)/verilator-$(1)/Vtb)
 
 test-top-smoke: $(call TB_DEPS,smoke)
 	$(call TB_RUN,smoke,smoke,$(TB_SEEDS_smoke))
@@ -200,8 +216,14 @@ test-top: test-model test-top-smoke test-top-random test-top-layout test-top-lat
 	test-top-commands test-top-throughput test-top-contract test-top-lost_mark
 
 # LONG RUNS, OUTSIDE CI
-load: $(call TB_DEPS,default)
+# Both run in Verilator unless TB_TOOL is given (TB_TOOL=sim for the
+# simulator).
+TB_LONG_TOOL := $(if $(filter command line environment,$(origin TB_TOOL)),$(TB_TOOL),verilator)
+
+recovery load: TB_TOOL = $(TB_LONG_TOOL)
+
+load: $(call TB_DEPS,default,$(TB_LONG_TOOL))
 	$(call TB_RUN,default,load,$(TB_SEEDS_load_long),+CYCLES=1000000)
 
-recovery: $(call TB_DEPS,default)
+recovery: $(call TB_DEPS,default,$(TB_LONG_TOOL))
 	$(call TB_RUN,default,recovery,$(TB_SEEDS_recovery),+FAULTS=10000)
