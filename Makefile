@@ -151,22 +151,31 @@ pnr:
 	$(call EQ,$(LAYOUT_TOP),$(RTL_FILES) $(LAYOUT_FILES),$(call PNR_RESULTS,$(LAYOUT_WORK))/6_final.v,$(LAYOUT_SYNTH)/stages,$(BUILD)/eq/$(LAYOUT_TOP))
 
 # COVERAGE
+# Every run must pass and leave its data, except a top-level run named in
+# KNOWN_FAILS, whose data is merged when it has any. Tests that run in the
+# simulator only are top-level tests, which run here in the coverage builds
+# of dv/tb/test.mk.
 COVERAGE_DIR := $(BUILD)/coverage
-# Tests that run in the simulator only are top-level tests, which coverage-top
-# runs in Verilator on its own build.
 COVERAGE_TESTS = $(foreach test,$(TESTS),$(if $($(test)_SIM_ONLY),,$(test)))
+COVERAGE_UNIT_DATA = $(foreach test,$(COVERAGE_TESTS),$(foreach seed,$($(test)_SEEDS), \
+	$(COVERAGE_DIR)/$(test)/seed-$(seed).dat))
 
 coverage:
 	@rm -rf $(COVERAGE_DIR); mkdir -p $(COVERAGE_DIR)
-	@$(MAKE) --no-print-directory -j4 $(addprefix coverage-,$(COVERAGE_TESTS)) coverage-top
-	verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/*/*.dat
-	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/*/*.dat
+	@$(MAKE) --no-print-directory -j4 -k $(addprefix coverage-,$(COVERAGE_TESTS)) coverage-top
+	@missing=0; for data in $(COVERAGE_UNIT_DATA); do \
+	  [ -s $$data ] || { echo "coverage: no data in $$data"; missing=1; }; done; \
+	  [ $$missing -eq 0 ]
+	@ls $(COVERAGE_UNIT_DATA) $(TB_COVERAGE_DIR)/*.dat > $(COVERAGE_DIR)/data.list
+	@echo "coverage: merging $$(wc -l < $(COVERAGE_DIR)/data.list) data files"
+	verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $$(cat $(COVERAGE_DIR)/data.list)
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $$(cat $(COVERAGE_DIR)/data.list)
 	@awk -v min=$(COVERAGE_MIN) -f dv/coverage.awk $(COVERAGE_DIR)/merged.info
-	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/top/*.dat
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(TB_COVERAGE_DIR)/*.dat
 	@awk -f dv/cover_points.awk $(COVERAGE_DIR)/merged.dat
 
-coverage-top: $(TB_BUILD)/coverage/Vtb
-	$(call TB_COVERAGE_RUNS,$(COVERAGE_DIR)/top)
+coverage-top: $(TB_COVERAGE_RESULTS)
+	@$(call TEST_SUMMARY,coverage-top,$^)
 
 define coverage_rules
 coverage-$(1):
@@ -178,6 +187,7 @@ coverage-$(1):
 	@for seed in $$($(1)_SEEDS); do \
 	  $(COVERAGE_DIR)/$(1)/obj/V$(1) +verilator+seed+$$$$seed $$(VERILATOR_RUN_FLAGS) \
 	    +verilator+coverage+file+$(COVERAGE_DIR)/$(1)/seed-$$$$seed.dat > $(COVERAGE_DIR)/$(1)/seed-$$$$seed.log \
+	    && grep -Eq '$$(PASS_LINE)' $(COVERAGE_DIR)/$(1)/seed-$$$$seed.log \
 	    || { echo "coverage: $(1) seed $$$$seed failed"; exit 1; }; \
 	done
 endef

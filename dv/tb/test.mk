@@ -100,31 +100,38 @@ top_smoke_errors_DPI_LIBS := -lcrypto
 top_smoke_errors_PLUSARGS := +LVE_TEST=errors +SEED=1
 top_smoke_errors_SIM_ONLY := yes
 
-# COVERAGE BUILD
-# The smoke build holds one instance of every unit, so its runs reach every
-# line of the RTL at a fraction of the default build's compile time.
-TB_COVERAGE_TESTS := smoke random errors reset backpressure latency load contract lost_mark recovery
+# COVERAGE BUILDS
+# The smoke build holds one instance of every unit and the layout build adds
+# the port and pipeline arbitration, at a fraction of the default build's
+# compile time. CI runs the top-level tests in both, each at the first of its
+# seeds, and merges their coverage. A test joins a build by its name in
+# TB_COVERAGE_smoke or TB_COVERAGE_layout.
+TB_COVERAGE_DIR := $(BUILD)/coverage/top
+TB_COVERAGE_PLUSARGS := +CYCLES=20000
+TB_COVERAGE_smoke := smoke random errors reset backpressure latency load contract lost_mark recovery
+TB_COVERAGE_layout := random latency backpressure errors reset load hold_short commands throughput \
+	contract lost_mark recovery
 
-$(TB_BUILD)/coverage/Vtb: $(TB_SOURCES) $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
-	@mkdir -p $(@D)
-	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j $(or $(NPROC),2) \
-	  -Wno-fatal -Wno-lint -Wno-style --coverage-line --coverage-user \
-	  -F dv/tb/tb_smoke.f --top-module $(TB_TOP) -Mdir $(@D) -o Vtb $(abspath $(TB_MODEL_SRCS)) \
-	  -CFLAGS "-O2 -I$(abspath include) -I$(abspath dv/model)" -LDFLAGS "-lcrypto" \
-	  > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
+$(TB_BUILD)/coverage-%/Vtb: $(TB_SOURCES) $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
+	$(call TB_VERILATE,$*,--coverage-line --coverage-user)
 
-# $(call TB_COVERAGE_RUNS,output folder). Each test runs at the first of its
-# seeds. A failing run leaves no data, so it is reported and the merged figure
-# is taken without it.
-define TB_COVERAGE_RUNS
-@mkdir -p $(1)
-@for run in $(foreach test,$(TB_COVERAGE_TESTS),$(test):$(firstword $(TB_SEEDS_$(test)))); do \
-  test=$${run%:*}; seed=$${run#*:}; \
-  if $(TB_BUILD)/coverage/Vtb +verilator+seed+$$seed $(VERILATOR_RUN_FLAGS) +LVE_TEST=$$test +SEED=$$seed \
-      +CYCLES=20000 +verilator+coverage+file+$(1)/$$test.dat > $(1)/$$test.log 2>&1; \
-  then echo "coverage run $$test: pass"; else echo "coverage run $$test: fail ($(1)/$$test.log)"; fi; \
-done
+# A run passes only if it exits 0, ends with a line of passes and no failure,
+# and leaves its coverage data.
+define TB_COVERAGE_RUN
+$(TB_COVERAGE_DIR)/$(1)-$(2)-$(3).result: $(TB_BUILD)/coverage-$(1)/Vtb FORCE
+	@mkdir -p $$(@D)
+	@rm -f $$(@:.result=.dat)
+	@start=$$$$(date +%s); \
+	  if $$< +verilator+seed+$(3) $$(VERILATOR_RUN_FLAGS) +LVE_TEST=$(2) +SEED=$(3) \
+	    $$(TB_COVERAGE_PLUSARGS) +verilator+coverage+file+$$(@:.result=.dat) > $$(@:.result=.log) 2>&1 \
+	    && grep -Eq '$$(PASS_LINE)' $$(@:.result=.log) && [ -s $$(@:.result=.dat) ]; \
+	  then echo pass > $$@; else echo fail > $$@; fi; \
+	  echo "coverage run $(2) on $(1), seed $(3): $$$$(cat $$@) in $$$$(( $$$$(date +%s) - start )) s"
+
+TB_COVERAGE_RESULTS += $(TB_COVERAGE_DIR)/$(1)-$(2)-$(3).result
 endef
+$(foreach config,smoke layout,$(foreach test,$(TB_COVERAGE_$(config)), \
+	$(eval $(call TB_COVERAGE_RUN,$(config),$(test),$(firstword $(TB_SEEDS_$(test)))))))
 
 # RUNS
 # $(call TB_RUN,build,test,seeds,plusargs). A run passes only if it exits 0
