@@ -35,8 +35,12 @@ comes.
 The four rules are checked in every test:
 
 #. No counter block is used twice under one key. The scoreboard keeps every
-   keystream half it has seen, and the model keeps a fingerprint of every
-   block it encrypts.
+   keystream block that leaves the engine, for the whole run, and the model
+   keeps a fingerprint of every block it encrypts. A block is stored under
+   its first half in an associative array, with its second half as the
+   value, so a block whose fragment ends after eight bytes still matches.
+   The load test checks that the number of blocks kept equals the number the
+   model encrypted.
 #. A fragment provisioned as encrypted never leaves DS in clear or under a
    retired key. Its key_index must be 1 or 2, its payload must differ from
    the input, and the model counts any use of a retired key as a violation.
@@ -51,31 +55,71 @@ Top-level tests
 ---------------
 
 Each test is selected with ``+LVE_TEST`` and runs at the seeds of
-``dv/tb/test.mk`` in the simulator. The last column marks the tests that also
-run in the coverage build, at the first of their seeds.
+``dv/tb/test.mk`` in the simulator (``make test-top-NAME``) or, with
+``TB_TOOL=verilator``, in Verilator. The last column names the coverage builds
+in which it also runs in Verilator, at the first of its seeds.
 
 ============  ===========================================================  ========
 test          stimulus and own checks                                      coverage
 ============  ===========================================================  ========
-smoke         random traffic on the smoke build                            yes
-random        random traffic and policy, fragments up to 1,400 bytes, two  yes
+smoke         random traffic on the smoke build                            smoke
+random        random traffic and policy, fragments up to 1,400 bytes, two  both
               rounds of key switches on every context
 layout        the random test on the layout build                          no
-latency       no backpressure, every beat leaves at exactly 48 cycles      yes
-backpressure  long, then short sink holds, no deadline miss                yes
-errors        every fault kind, refused commands, restart, zeroize, APB    yes
+latency       no backpressure, every beat leaves at exactly 48 cycles      both
+backpressure  long, then short sink holds, no deadline miss                both
+errors        every fault kind, refused commands, restart, zeroize, APB    both
               errors and the interrupt
-reset         reset under traffic, traffic and an access right after it    yes
-load          line rate on every port-direction, pipeline counters         yes
-hold_short    1 to 8 byte fragments under long holds                       no
-commands      reads, modifies and refused key loads under full traffic     no
-throughput    1,024-byte DS fragments with no TREADY stall                 no
-contract      US beats every cycle, drops and cuts for the contract        yes
-lost_mark     lost frame marks and the skip-candidate confirmation         yes
-recovery      random faults, each followed by a probe that must pass       yes
+reset         reset under traffic, traffic and an access right after it    both
+load          line rate on every port-direction, pipeline counters         both
+hold_short    1 to 8 byte fragments under long holds                       layout
+commands      reads, modifies and refused key loads under full traffic     layout
+throughput    1,024-byte DS fragments with no TREADY stall                 layout
+contract      US beats every cycle, drops and cuts for the contract        both
+lost_mark     lost frame marks and the skip-candidate confirmation         both
+recovery      random faults, each followed by a probe that must pass       both
 ============  ===========================================================  ========
 
-``make load`` and ``make recovery`` run the last two at length outside CI.
+``make load`` and ``make recovery`` run the last two at length outside CI, in
+Verilator on the default build, or in the simulator with ``TB_TOOL=sim``.
+
+Verilator builds
+----------------
+
+Verilator compiles one binary per configuration, and every test on it runs
+from that binary with its own ``+LVE_TEST`` and seed. The default build
+(``build/tb/verilator-default``) serves ``make load``, ``make recovery`` and
+``make test-top-NAME TB_TOOL=verilator``. The smoke and layout coverage builds
+(``build/tb/coverage-smoke``, ``build/tb/coverage-layout``) serve the
+top-level runs of ``make coverage``, which CI runs.
+
+Every build keeps ``--assert``. To cut the build time we use:
+
+* ``-j NPROC``, which converts the design on NPROC threads and compiles the
+  grouped C++ output in NPROC jobs;
+* ``-O1`` for the code that is evaluated every cycle and ``-O2`` for the
+  Verilator runtime, given through OPT_FAST and OPT_GLOBAL, while the
+  constructors and initial code stay at ``-O0``. An ``-O`` level in
+  ``-CFLAGS`` would also reach that slow code.
+
+The times below were measured with NPROC=3 on a shared 8-core machine at a
+load average between 10 and 20, so they are upper bounds. Run times are for
+one test at its first seed.
+
+========  ================================  ==========  ====================================
+build     configuration                     build time  run time per test
+========  ================================  ==========  ====================================
+default   8 ports, 4 pipelines              768 s       latency 6 s, load (1,000,000 cycles)
+                                                        654 s, recovery (10,000 faults) 505 s
+layout    2 ports, 2 pipelines, coverage    369 s       1 to 9 s at 20,000 cycles
+smoke     1 port, 1 pipeline, coverage      117 s       1 to 6 s at 20,000 cycles
+========  ================================  ==========  ====================================
+
+Most of the default build's time is the C++ compile (533 s), and the rest is
+Verilator's own conversion (221 s). The load and recovery runs shared the
+machine with each other and other jobs and had about half a core each. In
+the simulator the same two runs took 126 s and 190 s, and we keep them there
+as a second opinion (``TB_TOOL=sim``).
 
 Unit tests
 ----------
@@ -98,10 +142,18 @@ Coverage
 --------
 
 ``make coverage`` merges the line and branch coverage of the unit tests and of
-the coverage runs of the top-level testbench on the smoke build, and requires
-90 % of the RTL lines and branches. It then merges the cover points of the
+the top-level runs in the smoke and layout coverage builds, and requires 90 %
+of the RTL lines and branches. It then merges the cover points of the
 testbench and fails if any bin that is not marked unreachable was missed in
 every run, naming each missed bin.
+
+The target fails when any run fails, unless the run is listed in KNOWN_FAILS
+(``coverage/top/BUILD-TEST-SEED``). It also fails when a run leaves no data
+file, when the merge holds no design line or branch, or when a line of the
+merged data cannot be read. A line of the RTL counts once, whichever build
+reached it, because each build names the file by its own relative path and
+the check reduces the paths first. Branches are counted per instance, as
+Verilator reports them.
 
 The cover points are sampled in ``lve_coverage`` (``dv/tb/lve_tb_pkg.sv``) from
 the ports and from the model's answers, never from RTL signals.
