@@ -56,11 +56,12 @@ test-model: $(TB_BUILD)/lve_model_check
 # One build of a configuration serves every test on it. Only the code that is
 # evaluated every cycle is optimized, and the slow code (constructors, initial
 # blocks) stays at Verilator's -O0. An -O in -CFLAGS would reach both, so the
-# levels go in through OPT_FAST and OPT_GLOBAL.
+# levels go in through OPT_FAST and OPT_GLOBAL. -MAKEFLAGS takes the place of
+# the compile jobs that -j would give, so it names them again.
 TB_VERILATOR_OPT ?= -O1
 TB_VERILATOR_FLAGS = --binary --timing --assert --x-assign unique --x-initial unique \
-	-j $(or $(NPROC),2) \
-	-Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "OPT_FAST=$(TB_VERILATOR_OPT) OPT_GLOBAL=-O2"
+	-j $(or $(NPROC),2) -Wno-fatal -Wno-lint -Wno-style \
+	-MAKEFLAGS "-j $(or $(NPROC),2) OPT_FAST=$(TB_VERILATOR_OPT) OPT_GLOBAL=-O2"
 
 # $(call TB_VERILATE,configuration,extra options)
 define TB_VERILATE
