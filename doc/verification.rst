@@ -91,7 +91,8 @@ from that binary with its own ``+LVE_TEST`` and seed. The default build
 (``build/tb/verilator-default``) serves ``make load``, ``make recovery`` and
 ``make test-top-NAME TB_TOOL=verilator``. The smoke and layout coverage builds
 (``build/tb/coverage-smoke``, ``build/tb/coverage-layout``) serve the
-top-level runs of ``make coverage``, which CI runs.
+top-level runs of ``make coverage``, which CI runs. CI does not build the
+default configuration in Verilator, because of its build time.
 
 Every build keeps ``--assert``. To cut the build time we use:
 
@@ -103,23 +104,30 @@ Every build keeps ``--assert``. To cut the build time we use:
   ``-CFLAGS`` would also reach that slow code.
 
 The times below were measured with NPROC=3 on a shared 8-core machine at a
-load average between 10 and 20, so they are upper bounds. Run times are for
+load average between 7 and 20, so they are upper bounds. Run times are for
 one test at its first seed.
 
 ========  ================================  ==========  ====================================
 build     configuration                     build time  run time per test
 ========  ================================  ==========  ====================================
-default   8 ports, 4 pipelines              768 s       latency 6 s, load (1,000,000 cycles)
-                                                        654 s, recovery (10,000 faults) 505 s
-layout    2 ports, 2 pipelines, coverage    369 s       1 to 9 s at 20,000 cycles
-smoke     1 port, 1 pipeline, coverage      117 s       1 to 6 s at 20,000 cycles
+default   8 ports, 4 pipelines              592 s       latency 6 s, the other tests of
+                                                        ``test-top`` 10 to 24 s, load
+                                                        (1,000,000 cycles) 478 s, recovery
+                                                        (10,000 faults) 307 s
+layout    2 ports, 2 pipelines, coverage    185 s       1 to 9 s at 20,000 cycles
+smoke     1 port, 1 pipeline, coverage      109 s       1 to 6 s at 20,000 cycles
 ========  ================================  ==========  ====================================
 
-Most of the default build's time is the C++ compile (533 s), and the rest is
-Verilator's own conversion (221 s). The load and recovery runs shared the
-machine with each other and other jobs and had about half a core each. In
-the simulator the same two runs took 126 s and 190 s, and we keep them there
-as a second opinion (``TB_TOOL=sim``).
+Most of the default build's time is the C++ compile (442 s), and the rest is
+Verilator's own conversion (138 s). The compile is close to its limit at
+three jobs, because the three groups of per-cycle code take about five
+minutes each and run side by side. In the simulator the load and recovery
+runs took 126 s and 190 s, and we keep them there as a second opinion
+(``TB_TOOL=sim``).
+
+``.ci/run`` on a clean clone with an empty HOME took 878 s with NPROC=3 on
+the same machine. Inside it the smoke and layout coverage builds took 92 s
+and 146 s, side by side with the unit-test builds.
 
 Unit tests
 ----------
