@@ -118,6 +118,10 @@ layout    2 ports, 2 pipelines, coverage    185 s       1 to 9 s at 20,000 cycle
 smoke     1 port, 1 pipeline, coverage      109 s       1 to 6 s at 20,000 cycles
 ========  ================================  ==========  ====================================
 
+The optimization levels matter most. With ``-O2`` in ``-CFLAGS`` the layout
+coverage build took 372 s, against 160 s with the levels above, both at a
+load average of about 6.
+
 Most of the default build's time is the C++ compile (442 s), and the rest is
 Verilator's own conversion (138 s). The compile is close to its limit at
 three jobs, because the three groups of per-cycle code take about five
