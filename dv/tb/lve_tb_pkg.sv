@@ -711,14 +711,7 @@ package lve_tb_pkg;
           lengths.push_back(length);
           window += 8 + 8 * ((length + 7) / 8);
         end
-        if (dir == 1) begin
-          lve_burst_mark_t burst = '0;
-          burst.kind = MARK_BURST;
-          burst.offset = 18'(offset);
-          burst.length = 18'(window);
-          burst.onu = 7'(onu);
-          send(make_mark(burst));
-        end
+        if (dir == 1) send(burst_mark(offset, window, onu));
         foreach (lengths[index]) begin
           int port_id = dir == 1 ? env.pick_pid(port, onu, clear_percent, 0) :
                                    env.pick_pid(port, -1, clear_percent, bcast_percent);
@@ -773,13 +766,17 @@ package lve_tb_pkg;
       return others[$urandom_range(others.size() - 1)];
     endfunction
 
-    task send_burst_mark(int start, int length, int onu);
+    function lve_packet burst_mark(int start, int length, int onu);
       lve_burst_mark_t burst = '0;
       burst.kind = MARK_BURST;
       burst.offset = 18'(start);
       burst.length = 18'(length);
       burst.onu = 7'(onu);
-      send(make_mark(burst));
+      return make_mark(burst);
+    endfunction
+
+    task send_burst_mark(int start, int length, int onu);
+      send(burst_mark(start, length, onu));
       window_open = start >= good_end && start + length <= env.frame_length[1];
       if (window_open) begin
         window_start = start;

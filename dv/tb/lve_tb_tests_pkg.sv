@@ -46,6 +46,40 @@ package lve_tb_tests_pkg;
       apb_lock = 1'b0;
     endtask
 
+    function bit busy();
+      for (int pd = 0; pd < 2 * env.ports; pd++)
+        if (env.coverage.in_packet[pd]) return 1'b1;
+      return env.scoreboard.pending() > 0;
+    endfunction
+
+    // Every port stops at a packet boundary and its outputs drain, so that the counters are
+    // whole and a policy write falls between fragments. A dropped US fragment leaves no
+    // expected beat, so the open packets are waited for as well.
+    task pause();
+      int waited = 0;
+      for (int port = 0; port < env.ports; port++) env.gate[port] = 1'b1;
+      wait_cycles(32);
+      while (busy() && waited < 20000) begin
+        wait_cycles(1);
+        waited++;
+      end
+      wait_cycles(env.latency + 16);
+      lve_log::check(!busy(), "outputs drained at the pause", "no packet open or beat left",
+                     $sformatf("%0d beats left", env.scoreboard.pending()));
+    endtask
+
+    task resume();
+      for (int port = 0; port < env.ports; port++) env.gate[port] = 1'b0;
+    endtask
+
+    task set_policy(int bits);
+      int value;
+      env.policy = bits & lve_reg("US_POLICY_MASK");
+      env.apb.write(reg_addr("US_POLICY"), env.policy);
+      env.apb.read(reg_addr("US_POLICY"), value);
+      lve_log::check_value("US_POLICY read back", env.policy, 32'(value));
+    endtask
+
     // New key into the slot DS is not using, then a switch to it.
     task switch_context(int port, int context_index, int ahead);
       int ds_active, us_active, record, target, ds_taken, us_taken, result;
@@ -1091,35 +1125,6 @@ package lve_tb_tests_pkg;
         if (faulted(pd)) expect_outcome(STEP, pd, reuse, drop, "replayed frame counts");
     endtask
 
-    // Every port stops at a packet boundary and its outputs drain, so that the counters are
-    // whole and a policy write falls between fragments.
-    task pause();
-      int waited = 0;
-      bit busy;
-      for (int port = 0; port < env.ports; port++) env.gate[port] = 1'b1;
-      do begin
-        wait_cycles(1);
-        waited++;
-        busy = env.scoreboard.pending() > 0;
-        for (int pd = 0; pd < 2 * env.ports; pd++) busy |= env.coverage.in_packet[pd];
-      end while (busy && waited < 20000);
-      wait_cycles(env.latency + 16);
-      lve_log::check(env.scoreboard.pending() == 0, "outputs drained at the pause",
-                     "no beat left", $sformatf("%0d beats left", env.scoreboard.pending()));
-    endtask
-
-    task resume();
-      for (int port = 0; port < env.ports; port++) env.gate[port] = 1'b0;
-    endtask
-
-    task set_policy(int bits);
-      int value;
-      env.policy = bits & lve_reg("US_POLICY_MASK");
-      env.apb.write(reg_addr("US_POLICY"), env.policy);
-      env.apb.read(reg_addr("US_POLICY"), value);
-      lve_log::check_value("US_POLICY read back", env.policy, 32'(value));
-    endtask
-
     // The design's counters are compared with the model's mid-run, which also checks rule 3.
     task phase(bit drop);
       string name = drop ? "drop" : "flag";
@@ -1364,33 +1369,6 @@ package lve_tb_tests_pkg;
       cycles = 20000;
     endfunction
 
-    function bit busy();
-      for (int pd = 0; pd < 2 * env.ports; pd++)
-        if (env.coverage.in_packet[pd]) return 1'b1;
-      return env.scoreboard.pending() > 0;
-    endfunction
-
-    // The ports pause and drain, so that no fragment is decided while the policy changes. A
-    // dropped US fragment leaves no expected beat, so the open packets are waited for as well.
-    task set_policy(int policy);
-      int value;
-      int waited = 0;
-      for (int port = 0; port < env.ports; port++) env.gate[port] = 1'b1;
-      wait_cycles(32);
-      while (busy() && waited < 5000) begin
-        wait_cycles(1);
-        waited++;
-      end
-      wait_cycles(8);
-      lve_log::check(!busy(), "drained before the policy change", "no packet open or beat left",
-                     $sformatf("%0d beats left", env.scoreboard.pending()));
-      env.apb.write(reg_addr("US_POLICY"), policy);
-      env.policy = policy & lve_reg("US_POLICY_MASK");
-      env.apb.read(reg_addr("US_POLICY"), value);
-      lve_log::check_value("US_POLICY read back", env.policy, 32'(value));
-      for (int port = 0; port < env.ports; port++) env.gate[port] = 1'b0;
-    endtask
-
     // The model's US counters must show every fragment in the class the framer sent it for.
     task check_intent();
       int kinds[KIND_COUNT];
@@ -1447,7 +1425,9 @@ package lve_tb_tests_pkg;
       set_sinks(SINK_RANDOM, 85);
       env.start_traffic();
       wait_cycles(cycles / 2);
+      pause();
       set_policy(env.policy ^ burst_bit);
+      resume();
       wait_cycles(cycles / 2);
       finish();
       check_intent();
