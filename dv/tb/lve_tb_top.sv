@@ -33,9 +33,13 @@ module lve_tb_top;
   always @(posedge clk) ctl.cycle <= ctl.cycle + 1;
 
   // DEVICE UNDER TEST
+`ifdef LVE_NETLIST
+  lve_top_layout dut (
+`else
   lve_top #(
     .CFG(CFG)
   ) dut (
+`endif
     .clk_i        (clk),
     .rst_ni       (ctl.rst_n),
     .s_ds_tvalid_i(ds_in.tvalid[P-1:0]),
