@@ -8,6 +8,12 @@ EQ_TOOL ?= eqcheck
 # $(call SIM,file list,top,seed,DPI library or empty,plusargs)
 SIM = $(SIM_TOOL) sim -F $(1) --top $(2) --seed $(3) $(if $(strip $(4)),-sv_lib $(basename $(abspath $(4)))) $(5)
 
+# GATE-LEVEL SIMULATION
+# $(call GATE_SIM,file list,netlist,top,seed,DPI library or empty,plusargs).
+# The netlist starts from X, and the cell models run without their specify
+# blocks, so that the run is zero-delay.
+GATE_SIM = $(call SIM,$(1) $(2),$(3),$(4),$(5),-nospecify --threads $(NPROC) --build-threads $(NPROC) $(6))
+
 # ELABORATION
 # $(call ELAB,top,file list,trusted macro models)
 ELAB = $(SYNTH_TOOL) lint --top $(1) --rules chip --no-latches $(foreach model,$(3),--ours $(model)) -F $(2)
