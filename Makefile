@@ -46,7 +46,8 @@ VERILATOR_RUN_FLAGS := +verilator+rand+reset+2
 COVERAGE_MIN ?= 90
 PASS_LINE := ^[0-9]+ passed, 0 failed$$
 
-.PHONY: ci lint test elab synth eq pnr model coverage formal mutants clean FORCE
+.PHONY: ci lint test elab synth eq pnr gate gate-test gate-reset model coverage formal mutants \
+	clean FORCE
 
 ci: lint elab formal mutants coverage test
 
@@ -149,6 +150,45 @@ pnr:
 	$(call PNR,$(abspath $(LAYOUT_SYNTH)/$(LAYOUT_TOP).v),$(SDC),$(LAYOUT_WORK),finish)
 	$(call PNR_CHECK,$(LAYOUT_WORK))
 	$(call EQ,$(LAYOUT_TOP),$(RTL_FILES) $(LAYOUT_FILES),$(call PNR_RESULTS,$(LAYOUT_WORK))/6_final.v,$(LAYOUT_SYNTH)/stages,$(BUILD)/eq/$(LAYOUT_TOP))
+
+# GATE LEVEL
+# Runs on a netlist of the layout build, outside CI: the random test of
+# test-top-layout, and the check that control outputs are known after reset.
+# GATE_NETLIST is the synthesized netlist unless the routed one is named.
+GATE_NETLIST ?= $(LAYOUT_SYNTH)/$(LAYOUT_TOP).v
+GATE_DIR = $(BUILD)/gate/$(basename $(notdir $(GATE_NETLIST)))
+GATE_SEED ?= $(firstword $(TB_SEEDS_layout))
+GATE_PLUSARGS ?=
+
+# $(call GATE_RUN,name,file list,top,DPI library or empty,plusargs). A run
+# passes only if it exits 0 and ends with a line of passes and no failure.
+define GATE_RUN
+@mkdir -p $(GATE_DIR)
+@log=$(GATE_DIR)/$(1).log; start=$$(date +%s); \
+$(call GATE_SIM,$(2),$(GATE_NETLIST),$(3),$(GATE_SEED),$(4),$(5)) > $$log 2>&1; \
+code=$$?; seconds=$$(( $$(date +%s) - start )); \
+if [ $$code -eq 0 ] && grep -Eq '$(PASS_LINE)' $$log; then result=pass; else result=fail; fi; \
+echo $$result > $(GATE_DIR)/$(1).result; \
+echo "$(1) on $(GATE_NETLIST): $$result in $$seconds s ($$log)"; \
+[ $$result = pass ] || { grep -E '^(ERROR|FATAL)' $$log | head -10; exit 1; }
+endef
+
+$(LAYOUT_SYNTH)/$(LAYOUT_TOP).v: $(wildcard rtl/*.sv) $(LAYOUT_FILES) $(SDC)
+	@mkdir -p $(@D)
+	$(call SYNTH,$(LAYOUT_TOP),$(RTL_FILES) $(LAYOUT_FILES),$(SDC),$(LAYOUT_SYNTH)) \
+	  2>&1 | tee $(LAYOUT_SYNTH)/synth.log; [ $${PIPESTATUS[0]} -eq 0 ]
+
+gate:
+	@status=0; \
+	$(MAKE) --no-print-directory gate-test || status=1; \
+	$(MAKE) --no-print-directory gate-reset || status=1; \
+	exit $$status
+
+gate-test: $(TB_MODEL) $(GATE_NETLIST)
+	$(call GATE_RUN,random-$(GATE_SEED),dv/tb/tb_netlist.f,$(TB_TOP),$(TB_MODEL),+LVE_TEST=random +SEED=$(GATE_SEED) $(GATE_PLUSARGS))
+
+gate-reset: $(GATE_NETLIST)
+	$(call GATE_RUN,reset,dv/gate/gate_reset.f,lve_gate_reset_tb,,)
 
 # COVERAGE
 COVERAGE_DIR := $(BUILD)/coverage
