@@ -56,13 +56,31 @@ endef
 
 # EQUIVALENCE
 # $(call EQ,top,file list,netlist,stages folder,work folder). The checker
-# refuses inputs in its own folder, so they go one level down.
+# refuses inputs in its own folder and paths through symbolic links, so the
+# inputs are copied one level down and it runs in the real folder. Only exit
+# 0 is a pass, and exit 2 (no answer) can hide a real fault.
+#
+# The reset is named so that registers which synthesis merged or found
+# constant out of reset still have partners. Where the reference holds x (a
+# read past the end of an array), the netlist may give any value there, as
+# synthesis assumed, so the job then takes the x as a don't-care.
+#
+# The control rule is off because, with it on, the checker refuses the ladder
+# of synthesis stages (a control hazard at the reset synchronizer) and the
+# layout build gives no answer within 45 minutes. Plain controls are asked
+# for in its place, so the netlist's clock and clears must still come through
+# buffers and the synchronizer alone.
+EQ_BUDGET ?= 3600
+EQ_RESET_CYCLES ?= 2
 define EQ
 rm -rf $(5)/in
 mkdir -p $(5)/in
 cp $(3) $(5)/in/net.v
 cp -r $(4) $(5)/in/stages
-$(SYNTH_TOOL) ref --top $(1) $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) -o $(5)/in/ref.v -F $(2)
+$(SYNTH_TOOL) ref --top $(1) $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) --findings $(5)/in/findings.txt \
+	-o $(5)/in/ref.v -F $(2)
+golden_x=free; \
+if grep -E '^(x|undriven|full_case|parallel_case) ' $(5)/in/findings.txt; then golden_x=dont_care; fi; \
 printf '%s\n' \
 	"input_paths:" \
 	"  - ['in/ref.v', 'in/ref.v.boxes']" \
@@ -71,12 +89,18 @@ printf '%s\n' \
 	"verilog_design2_top: '$(1)'" \
 	"liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(SYNTH_LIBS),'$(lib)'))]" \
 	"mode: replace" \
-	"golden_x: free" \
+	"control_rule: off" \
+	"controls: plain" \
+	"reset: {rst_ni: 0}" \
+	"reset_cycles: $(EQ_RESET_CYCLES)" \
+	"golden_x: $$golden_x" \
 	"coarse_cells: true" \
 	"clock: ['clk_i']" \
 	"hints: ['in/stages']" \
-	"budget_wall_s: 1800" > $(5)/job.yaml
-cd $(5) && $(EQ_TOOL) --config job.yaml
+	"report_json: 'report.json'" \
+	"threads: $(NPROC)" \
+	"budget_wall_s: $(EQ_BUDGET)" > $(5)/job.yaml
+cd $$(realpath $(5)) && $(EQ_TOOL) --config job.yaml 2>&1 | tee eq.log; exit $${PIPESTATUS[0]}
 endef
 
 comma := ,
