@@ -46,8 +46,8 @@ VERILATOR_RUN_FLAGS := +verilator+rand+reset+2
 COVERAGE_MIN ?= 90
 PASS_LINE := ^[0-9]+ passed, 0 failed$$
 
-.PHONY: ci lint test elab synth eq pnr gate gate-test gate-reset model coverage formal mutants \
-	clean FORCE
+.PHONY: ci lint test elab synth eq pnr eq-layout gate gate-test gate-reset model coverage formal \
+	mutants clean FORCE
 
 ci: lint elab formal mutants coverage test
 
@@ -150,6 +150,17 @@ pnr:
 	$(call PNR,$(abspath $(LAYOUT_SYNTH)/$(LAYOUT_TOP).v),$(SDC),$(LAYOUT_WORK),finish)
 	$(call PNR_CHECK,$(LAYOUT_WORK))
 	$(call EQ,$(LAYOUT_TOP),$(RTL_FILES) $(LAYOUT_FILES),$(call PNR_RESULTS,$(LAYOUT_WORK))/6_final.v,$(LAYOUT_SYNTH)/stages,$(BUILD)/eq/$(LAYOUT_TOP))
+
+# The proof alone, on a netlist of the layout build that is already there, by
+# default the routed one. EQ_STAGES must hold the stages of the synthesis run
+# that the netlist came from.
+EQ_NETLIST ?= $(call PNR_RESULTS,$(LAYOUT_WORK))/6_final.v
+EQ_STAGES ?= $(LAYOUT_SYNTH)/stages
+
+eq-layout:
+	@[ -f $(EQ_NETLIST) ] || { echo "eq-layout: no netlist at $(EQ_NETLIST)"; exit 1; }
+	@[ -d $(EQ_STAGES) ] || { echo "eq-layout: no synthesis stages at $(EQ_STAGES)"; exit 1; }
+	$(call EQ,$(LAYOUT_TOP),$(RTL_FILES) $(LAYOUT_FILES),$(EQ_NETLIST),$(EQ_STAGES),$(BUILD)/eq/$(basename $(notdir $(EQ_NETLIST))))
 
 # GATE LEVEL
 # Runs on a netlist of the layout build, outside CI: the random test of
