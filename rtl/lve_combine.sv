@@ -390,8 +390,10 @@ module lve_combine #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       m_tvalid_o <= 1'b0;
+      m_tlast_o  <= 1'b0;
     end else if (s1_advance && emit) begin
       m_tvalid_o <= 1'b1;
+      m_tlast_o  <= !fragment || emit_null || beat.last || beat.len_err;
     end else if (tready) begin
       m_tvalid_o <= 1'b0;
     end
@@ -402,17 +404,14 @@ module lve_combine #(
       if (!fragment) begin
         m_tdata_o      <= '0;
         m_tkeep_o      <= '0;
-        m_tlast_o      <= 1'b1;
         m_tuser_o.bits <= beat.data;
       end else if (emit_null) begin
         m_tdata_o      <= '0;
         m_tkeep_o      <= '0;
-        m_tlast_o      <= 1'b1;
         m_tuser_o.desc <= desc_out;
       end else begin
         m_tdata_o      <= (beat.data ^ ((action == ACT_CRYPT) ? ks_lanes : '0)) & keep_mask;
         m_tkeep_o      <= beat.keep;
-        m_tlast_o      <= beat.last || beat.len_err;
         m_tuser_o.desc <= desc_out;
       end
     end
