@@ -267,6 +267,56 @@ cannot. The last row adds the reads of the flop RAMs and of the policy bits
 that no longer warn (below) and the register-file mask drive of the layout,
 which together cost 12,950 cells.
 
+Layout
+------
+
+``make pnr`` synthesizes the layout build (2 ports, 2 pipelines) and takes it
+through the stock OpenROAD flow on ASAP7 from ``syn/config.mk`` and
+``syn/lve.sdc``, at the WC and BC corners. The 26 macros of the RAM wrappers
+are placed by the flow with a halo of 2 um. ``syn/check_layout.py`` then
+reads the flow's reports and fails on a missed criterion, a missing report or
+a line it cannot parse.
+
+* The synchronized reset drives every register from one pin until placement
+  buffers it, so its paths are set false up to placement
+  (``syn/reset_untimed.tcl``) and timed again from then on
+  (``syn/reset_timed.tcl``).
+* Every port has a maximum and a minimum delay against ``clk``. Some inputs
+  reach macro pins through logic alone (``m_ds_tready_i`` reaches a read
+  enable), and the minimum delays refer to the ideal clock edge, so hold
+  repair pads these inputs by about the insertion delay of the clock tree.
+* The register-file macros take their write mask from the write enable and
+  their unused data columns from the top data bit. Constant pins each got a
+  tie cell at the macro's pin edge, where some 1,160 of them crowded out pin
+  access.
+
+The layout does not close. Every run leaves router DRC violations at the pin
+edges of ``fakeregfile_128x64`` macros, on M4 against the macros' own supply
+strips, and the flow then refuses parasitic extraction, so no run has
+signed-off slack. The macro placer keeps the halo on the pin side of a macro
+only, and the buffers of the write-mask fan-out and the hold buffers of the
+inputs crowd the pin edges. The slack below is the global-route estimate.
+
+=======  ===========================  ===============  =============================  =======  ==========
+run      RTL                          DRC (shorts)     setup and hold, global route   cells    core area
+=======  ===========================  ===============  =============================  =======  ==========
+first    before the statistics        1,656 (139)      WC setup -2.57 ps, BC hold     447,269  156,909
+         rebuild, ties on the masks                    -0.64 ps                                um^2
+second   before the statistics        734 (1)          WC setup -5.33 ps, hold met    444,398  156,994
+         rebuild                                                                               um^2
+release  this release                 1,234 (190)      worst setup +23.43 ps over     335,232  157,187
+                                                       both corners, no per-corner             um^2
+                                                       figure
+=======  ===========================  ===============  =============================  =======  ==========
+
+The first two runs had the per-corner figures of the layout check's hook on
+the global-route estimate, with cells counted after the router. The release
+run stopped at the same extraction fault before that hook, so only the
+flow's own global-route report (worst slack over both corners, shortest
+period 1,852.57 ps) and the cell count at the floorplan are known. Hold was
+met at both corners in the second run at the cost of about 89,000 hold
+buffers.
+
 Synthesis warnings
 ------------------
 

@@ -157,7 +157,8 @@ runs took 126 s and 190 s, and we keep them there as a second opinion
 
 ``.ci/run`` on a clean clone with an empty HOME took 878 s with NPROC=3 on
 the same machine. Inside it the smoke and layout coverage builds took 92 s
-and 146 s, side by side with the unit-test builds.
+and 146 s, side by side with the unit-test builds. The last run, with NPROC
+left at the core count (8) and a layout run beside it, took 828 s.
 
 Unit tests
 ----------
@@ -183,6 +184,48 @@ The formal proofs are listed with their assumptions in
 ``dv/formal/README.rst``. The two Murphi models and what they leave out are
 described under "Protocol models" in ``doc/microarchitecture.rst``. The
 mutant table and how it is drawn are in ``dv/mutants/README.rst``.
+
+Netlists
+--------
+
+We check the netlists of the layout build outside CI, after synthesis and
+after the router. ``make pnr`` ends with the equivalence check of the routed
+netlist against the RTL, and ``make eq-layout`` reruns it on a netlist that
+is already there. The whole design is proved at once, with its 26 macros
+compared at their pins. The proof starts from a reset of two cycles and does
+not look for glitches on the clock and reset nets, whose netlist form must be
+plain buffers and the reset synchronizer. Where the reference holds an x,
+the recipe takes it as a don't-care. The reference of this release holds one
+constant x in the top level, which we have not traced.
+
+``make gate`` runs two simulations of a netlist from X, with the kit's cell
+models and no delays (``GATE_NETLIST`` selects the routed netlist):
+
+* the random test of ``test-top-layout`` at full length, checked against the
+  model as in every top-level run;
+* the reset check of ``dv/gate/``, which holds reset for 8 cycles and then
+  for 1,000 cycles requires every TVALID, TREADY and TLAST, PREADY, PSLVERR
+  and the interrupt to be known. It also requires the outputs that the
+  specification names to be low in reset and for the two cycles after
+  release, STATUS to show ready and ID to read its value. Run without reset
+  (``+RESET_CYCLES=0``) it fails on every output, so the check can fail.
+
+The last runs, on the netlists of this release:
+
+============  ===========================  ===========================
+check         synthesized netlist          routed netlist
+============  ===========================  ===========================
+equivalence   not run                      proved in about 3 minutes
+random test   pass, 63,748 checks, 21 s    pass, 63,748 checks, 23 s
+reset check   pass, 8,350 checks           pass, 8,350 checks
+============  ===========================  ===========================
+
+Before the output TLAST of the combine unit was reset, the reset check failed
+on both netlists and on the RTL, with ``m_ds_tlast_o`` and ``m_us_tlast_o``
+unknown until the first beat. An earlier synthesized netlist was proved
+equal too. A proof on a netlist with one output bit inverted was stopped
+after 16.5 minutes without a verdict, so the check has not yet been seen to
+catch a fault.
 
 Coverage
 --------
