@@ -223,9 +223,11 @@ reset check   pass, 8,350 checks           pass, 8,350 checks
 Before the output TLAST of the combine unit was reset, the reset check failed
 on both netlists and on the RTL, with ``m_ds_tlast_o`` and ``m_us_tlast_o``
 unknown until the first beat. An earlier synthesized netlist was proved
-equal too. A proof on a netlist with one output bit inverted was stopped
-after 16.5 minutes without a verdict, so the check has not yet been seen to
-catch a fault.
+equal too. To see that the check can fail, we replaced one output buffer of
+the routed netlist (``prdata_o[7]``) by an inverter in a copy and ran
+``make eq-layout`` on it. It ended NOT-EQUIVALENT after about 15 minutes and
+named that output and cell. This is a deliberate test fault, applied to a
+copy of the netlist only.
 
 Coverage
 --------

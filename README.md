@@ -115,11 +115,11 @@ Each line is a miss, a part not yet built or a weakness we know of.
   clock therefore rests on the synthesis and global-route estimates. The
   next steps are a keep-out on the pin side of the register files and a
   registered write mask per macro.
-- The equivalence check has not been shown to catch a planted fault. A run
-  on a netlist with one output bit inverted was stopped after 16.5 minutes
-  with no verdict. The proof also takes every x of the reference as a
-  don't-care, because the reference writer reports a constant x in the top
-  level that we have not traced.
+- The equivalence proof takes every x of the reference as a don't-care,
+  because the reference writer reports a constant x in the top level that
+  we have not traced. A deliberate test fault (one output buffer of the
+  routed netlist made an inverter) was found, but only after 15 minutes,
+  against 3 minutes for the proof.
 - The statistics counters are written only when an event touches them, but
   synthesis runs without clock gates and the library's flops have no enable,
   so every enable became a hold multiplexer. `lve_err_stats` alone grew from
