@@ -365,6 +365,125 @@ encrypted or decrypted moves the mark to ``(f, i + n)``, or to ``(f + 1, 0)``
 when ``i + n`` reaches 2^15. Fragments that are cleared, dropped or flagged
 leave the mark alone.
 
+Key store protection
+--------------------
+
+Every stored key is protected by an error-correcting code. Each 64-bit half of
+a key (half 0 is key bits 63:0, half 1 bits 127:64) is one (72,64) extended
+Hamming codeword with seven Hamming check bits and an overall parity bit. The
+slot's row number enters the Hamming check bits of both halves, through a
+different map in each half, but never the overall parity. Unicast slot ``s`` of
+ONU ``n`` is row ``2n + s``, and the broadcast slots are rows 256 and 257.
+
+A stored row is 144 bits. Bit positions 0 to 127 are the columns of the key
+RAM and positions 128 to 143 the check columns beside it. Even positions
+belong to half 0 and odd positions to half 1, so two adjacent cells never
+belong to the same half. The broadcast rows are kept in flops with the same
+layout. The code guarantees, per half, that one flipped bit is corrected and
+two are detected. A read of a row with the check bits of another row is
+always uncorrectable.
+
+Reading a key
+~~~~~~~~~~~~~
+
+Every read of a row is checked, and has one of three outcomes:
+
+=============  ==============================================================
+outcome        condition
+=============  ==============================================================
+clean          no flipped bit in either half
+corrected      one flipped bit in one or both halves, none with two
+uncorrectable  two flipped bits in at least one half
+=============  ==============================================================
+
+A fragment whose key read is clean or corrected is handled as before, with
+the corrected key. Its output is the same as without the flip. A fragment
+whose key read is uncorrectable never uses the key. It is a key error, so DS
+drops it and US flags or drops it by the key class's policy bit, and the slot
+is poisoned.
+
+A poisoned slot has its valid and fresh bits cleared, so fragments and
+announcements see it as empty (a key error, result empty). A key load or a
+zeroize clears the poisoned bit. For the refusals of a key load (in use,
+pending, grace) a poisoned slot counts as valid, so a poisoned slot that a
+direction uses cannot be reloaded. The recovery is to load the other slot and
+announce a switch to it. One exception: a load into a poisoned slot that is
+the target of a switch that neither direction has taken is accepted.
+
+Scrubbing and repair
+~~~~~~~~~~~~~~~~~~~~
+
+Each port has a scrubber that reads its 258 rows in turn, from row 0 to row
+257, and counts a pass when it has read row 257. A scrub read becomes due
+``N`` cycles after the previous one entered the port's merge, where ``N`` is
+ECC_CTRL.interval (0 acts as 1). A due scrub read enters at the first merge
+cycle that no fragment, mark, command or repair takes and that is not a
+bubble behind a key write, so it never delays traffic. The scrubber stops
+while ECC_CTRL.enable is clear and resumes at the next row when it is set.
+
+A scrub read of a valid slot has the same outcomes as a fragment read: a
+corrected row is counted and repaired, an uncorrectable row poisons the slot.
+A scrub read of a slot that is not valid counts nothing and changes nothing.
+
+A repair rewrites one row with its corrected codeword. A corrected read by a
+fragment or the scrubber requests the repair of its row. Each port holds one
+pending repair, and a request that finds one pending is dropped, because the
+scrubber finds the row again. While a repair is pending the scrubber issues
+no read. A pending repair enters at the first free merge cycle, ahead of a
+due scrub read. It reads the row again and writes the corrected codeword when
+the read is corrected, writes nothing when it is clean, and poisons the slot
+when it is uncorrectable. A repair's own read is counted only when it is
+uncorrectable. A key load of a row cancels a repair of that row requested by
+a read ordered before the load, so a repair never rewrites a newer key.
+
+Under the rate contract a due scrub read or a pending repair waits at most 64
+cycles for its merge cycle, so a pass takes at most ``258 * (N + 64)`` cycles
+when no repair is requested, and at most ``258 * (N + 128)`` cycles
+otherwise. Scrub reads and repairs do not change the 48-cycle latency.
+
+During a zeroize sweep, and during the clearing sweep out of reset, the
+scrubber and repairs are idle. A zeroize drops the pending repair, and the
+scrubber restarts from row 0 when the sweep ends. Every sweep writes the
+codeword of the zero key into each row, so every row holds a clean codeword
+when the sweep ends.
+
+Counting and reporting
+~~~~~~~~~~~~~~~~~~~~~~
+
+A port's corrected count adds one for each fragment or scrub read of a valid
+slot that is corrected. Its uncorrectable count adds one for each poisoning.
+Both saturate at 2^32 - 1. Each counted event sets ECC_LAST of its port and
+the sticky interrupt bit of its kind. The fragments themselves are counted
+in class key as before. The SCRUB_PASSES count of a port adds one per pass
+and wraps.
+
+The number of corrected events depends on when repairs find a free merge
+cycle, and the order is free. A test may rely on these bounds. Let ``k``
+rows of valid slots of one port hold a correctable error at time ``t0``, with
+no new flip after ``t0``. Once SCRUB_PASSES has moved on by two from its
+value at ``t0``, none of these rows holds an error, and the corrected count
+has grown by at least ``k`` and at most ``k`` plus the number of fragments
+that read these rows in between. A row with two flips in one half is poisoned
+by the first read of its valid slot, and counted once.
+
+Whether a command that names a slot with an uncorrectable row is judged
+before or after the scrubber poisons the slot is also free: an announcement
+onto it gives ok or empty, and a load into the target of an untaken switch
+gives pending or ok. Once SCRUB_PASSES has moved on by two after the row was
+written, the slot is poisoned.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+ECC_INJECT arms one port to flip one or two stored bit positions of the row
+written by that port's next accepted key load. The written row is the
+codeword XOR a mask with a one at each enabled position, so two enabled
+positions that are equal flip one bit, and a position above 143 flips
+nothing. The port disarms itself when such a load writes its row, and when a
+zeroize of that port is accepted. A load that is refused leaves it armed. A
+write to ECC_INJECT replaces the setting. A write while a key load of the
+armed port is busy gives that load either setting.
+
 Counter blocks and keystream
 ----------------------------
 
@@ -423,7 +542,7 @@ effect. Reads of write-only registers return zero. The C header
 offset  name             type  fields
 ======  ===============  ====  =======================================================================
 0x000   ID               RO    0x4C564530
-0x004   VERSION          RO    0x00010000
+0x004   VERSION          RO    0x00010100
 0x008   CONFIG           RO    [3:0] ports, [7:4] pipelines
 0x00C   STATUS           RO    [0] ready, [1] self-test done, [2] self-test failed, [3] command busy,
                                [4] a zeroize sweep is running
@@ -432,8 +551,9 @@ offset  name             type  fields
 0x018   GRACE            RW    [7:0] US grace window in frames, reset 1
 0x01C   US_POLICY        RW    [7:1] per class 1 to 7: 1 drops, 0 flags and passes; other bits read 0
 0x020   IRQ_STATUS       W1C   [11:1] a fragment was counted in class 1 to 11, [12] self-test failed,
-                               [13] command done
-0x024   IRQ_ENABLE       RW    [13:1], irq_o = OR of IRQ_STATUS and IRQ_ENABLE
+                               [13] command done, [14] a key read was corrected, [15] a key slot
+                               was poisoned
+0x024   IRQ_ENABLE       RW    [15:1], irq_o = OR of IRQ_STATUS and IRQ_ENABLE
 0x030   CMD              WO    [3:0] opcode, [10:8] port; the write starts the command
 0x034   CMD_STATUS       RO    [0] busy, [1] done, [11:8] result
 0x038   CMD_PORT_ID      RW    [15:0]
@@ -454,6 +574,16 @@ offset  name             type  fields
 0x0A8   CNT_FRAGS_HI     RO    [15:0] fragments [47:32]
 0x0AC   CNT_BYTES_LO     RO    bytes [31:0]
 0x0B0   CNT_BYTES_HI     RO    [15:0] bytes [47:32]
+0x0C0   ECC_CTRL         RW    [0] scrub enable, reset 1; [31:16] scrub interval in cycles, reset 1024
+0x0C4   ECC_INJECT       RW    [7:0] position A, [15:8] position B, [16] flip A, [17] flip B,
+                               [26:24] port, [31] armed (write 1 to arm; cleared as under error
+                               injection), reset 0
+0x100   ECC_CORR(p)      RO    at 0x100 + 16p: corrected count of port p, saturating, reset 0
+0x104   ECC_UNCORR(p)    RO    at 0x104 + 16p: uncorrectable count of port p, saturating, reset 0
+0x108   ECC_LAST(p)      RO    at 0x108 + 16p: last counted event: [8:0] row, [9] half 0 had an error,
+                               [10] half 1 had an error, [12] uncorrectable, [14:13] source (0
+                               fragment, 1 scrub, 2 repair), [31] an event has been recorded; reset 0
+0x10C   SCRUB_PASSES(p)  RO    at 0x10C + 16p: completed scrub passes of port p, wrapping, reset 0
 ======  ===============  ====  =======================================================================
 
 A US_POLICY write applies to every fragment decided after it. A fragment is
@@ -464,7 +594,8 @@ that needs a clean boundary changes the policy while the US inputs are idle.
 
 A KEY write without PPROT[0] set (privileged) and PPROT[1] clear (secure)
 ends with PSLVERR. The key registers clear when a key load completes. Pipeline
-counters of absent pipelines read zero.
+counters of absent pipelines read zero, and so do the ECC registers of absent
+ports. ECC_INJECT naming an absent port arms nothing.
 
 Statistics
 ~~~~~~~~~~
@@ -527,9 +658,10 @@ since reset sets no bound for past and keeps the window closed. A switch
 record that neither direction has taken is replaced by a new announcement. A
 key load sets valid and fresh and clears both high-water marks of the slot.
 
-Zeroize clears the valid bit of every key slot of the port at once, then
-clears the key RAM, the context states and the high-water marks in a sweep of
-256 cycles. Fragments that need a key during the sweep are key errors.
+Zeroize clears the valid, fresh and poisoned bits of every key slot of the
+port at once, then writes the zero key's codeword into every key row and
+clears the context states and the high-water marks in a sweep of 256 cycles.
+Fragments that need a key during the sweep are key errors.
 
 Order where requests meet
 -------------------------
@@ -554,6 +686,15 @@ Order where requests meet
   change.
 * A counter update and a snapshot in the same cycle: the snapshot holds the
   value before the update.
+* A repair and a key load of the same row: a load ordered after the read that
+  requested the repair cancels the repair, and a load ordered after the
+  repair itself is written after it, so the loaded key always stays.
+* A scrub pass and a zeroize: the sweep stops the scrubber and drops the
+  pending repair, and the scrubber starts again from row 0 after the sweep.
+* Error injection and a zeroize of the armed port: the zeroize disarms it, so
+  no later load is flipped.
+* Corrected counts and the poisoning of a slot that a command names follow
+  the free orders under key store protection.
 * An interrupt status bit set and cleared in the same cycle stays set.
 
 Reset and initialization
@@ -570,7 +711,9 @@ After reset the engine runs, together:
 * a known-answer test that encrypts the FIPS-197 Appendix C.1 block through
   every pipeline and compares the result;
 * a clearing sweep of every RAM that holds state: classifier rows and stash,
-  context states, keys and high-water marks, over 256 cycles.
+  context states, keys and high-water marks, over 256 cycles. Each key row
+  is written with the zero key's codeword, and the scrubbers start when the
+  sweep ends. The ECC registers take their reset values.
 
 Until both have finished and the test has passed, STATUS.ready is low,
 s_ds_tready_o stays low, a CMD write ends with PSLVERR, and US packets are

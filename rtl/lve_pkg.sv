@@ -383,6 +383,55 @@ package lve_pkg;
     logic [RING_W-1:0] slot;
   } lve_ks_tag_t;
 
+  // KEY STORE PROTECTION
+  // A stored key row is 144 bits: the 128 columns of the key RAM and 16 check
+  // columns beside it. Even columns hold half 0 (key[63:0] and its check
+  // bits), odd columns half 1, so adjacent cells never share a half.
+  localparam int unsigned ECC_ROW_W = 9;  // unicast rows 0 to 255, broadcast 256 and 257
+  localparam int unsigned ECC_ROWS = 258;
+  localparam int unsigned ECC_BCAST_ROW = 256;
+  localparam int unsigned ECC_HALF_CHECK_W = 8;  // seven Hamming bits and overall parity
+  localparam int unsigned ECC_CHECK_W = 2 * ECC_HALF_CHECK_W;
+  localparam int unsigned ECC_CODE_W = KEY_W + ECC_CHECK_W;
+  localparam int unsigned ECC_POS_W = 8;  // stored bit position, 0 to 143
+  localparam int unsigned ECC_COUNT_W = 32;
+  localparam int unsigned SCRUB_INTERVAL_W = 16;
+  localparam int unsigned SCRUB_INTERVAL_RESET = 1024;
+
+  typedef enum logic [1:0] {
+    ECC_CLEAN         = 2'd0,
+    ECC_CORRECTED     = 2'd1,
+    ECC_UNCORRECTABLE = 2'd2
+  } lve_ecc_state_e;
+
+  typedef enum logic [1:0] {
+    ECC_SRC_FRAG   = 2'd0,
+    ECC_SRC_SCRUB  = 2'd1,
+    ECC_SRC_REPAIR = 2'd2
+  } lve_ecc_src_e;
+
+  // Scrubber settings, the same for every port
+  typedef struct packed {
+    logic                        enable;
+    logic [SCRUB_INTERVAL_W-1:0] interval;  // cycles between scrub reads, 0 acts as 1
+  } lve_scrub_cfg_t;
+
+  // Error injection as seen by one port: armed only for the port it names
+  typedef struct packed {
+    logic                 armed;
+    logic [1:0]           flip;   // [0] flips pos_a, [1] flips pos_b
+    logic [ECC_POS_W-1:0] pos_b;
+    logic [ECC_POS_W-1:0] pos_a;
+  } lve_ecc_inject_t;
+
+  // One counted event of a port's check stage
+  typedef struct packed {
+    lve_ecc_src_e         src;
+    logic                 uncorrectable;  // the slot was poisoned
+    logic [1:0]           halves;         // halves with an error
+    logic [ECC_ROW_W-1:0] row;
+  } lve_ecc_ev_t;
+
   // STATISTICS
   // Per port-direction and class: fragments and bytes. Bytes of ERR_NONE count
   // every payload byte sent; bytes of any other class count bytes dropped.
