@@ -5,11 +5,14 @@ lve_aes_sbox.sv
 lve_apb_regs.sv
 lve_cb_gen.sv
 lve_combine.sv
+lve_ecc_dec.sv
+lve_ecc_enc.sv
 lve_err_stats.sv
 lve_fifo.sv
 lve_frame_tracker.sv
 lve_intake.sv
 lve_intake_credit.sv
+lve_key_scrub.sv
 lve_key_store.sv
 lve_ks_sched.sv
 lve_pid_classifier.sv

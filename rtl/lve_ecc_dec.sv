@@ -1,0 +1,149 @@
+// Key store decoder: corrects one flip and detects two per half, and refuses the check bits of another row.
+module lve_ecc_dec (
+    input logic [lve_pkg::ECC_CODE_W-1:0] code_i,  // stored layout, as read
+    input logic [lve_pkg::ECC_ROW_W-1:0] row_i,  // the row that was addressed
+    output logic [lve_pkg::KEY_W-1:0] key_o,  // corrected key
+    output logic [lve_pkg::ECC_CODE_W-1:0] code_o,  // corrected, stored layout
+    output lve_pkg::lve_ecc_state_e state_o,  // worst of the two halves
+    output logic [1:0] halves_o  // half has an error
+);
+
+  import lve_pkg::*;
+
+  localparam int unsigned HALVES = 2;
+  localparam int unsigned HALF_DATA_W = KEY_W / HALVES;
+  localparam int unsigned HAMMING_W = ECC_HALF_CHECK_W - 1;
+  localparam int unsigned HALF_CODE_W = HALF_DATA_W + ECC_HALF_CHECK_W;
+
+  typedef logic [HAMMING_W-1:0][HALF_DATA_W-1:0] data_masks_t;
+
+  // CODE CONSTANTS
+  // The same position map and row maps as lve_ecc_enc.
+  function automatic data_masks_t data_masks();
+    int unsigned position;
+    data_masks = '0;
+    position   = 2;
+    for (int unsigned index = 0; index < HALF_DATA_W; index++) begin
+      position++;
+      if ((position & (position - 1)) == 0) position++;
+      for (int unsigned check = 0; check < HAMMING_W; check++) begin
+        data_masks[check][index] = position[check];
+      end
+    end
+  endfunction
+
+  function automatic logic [HAMMING_W-1:0] data_position(int unsigned index);
+    int unsigned position;
+    position = 2;
+    for (int unsigned count = 0; count <= index; count++) begin
+      position++;
+      if ((position & (position - 1)) == 0) position++;
+    end
+    return HAMMING_W'(position);
+  endfunction
+
+  localparam data_masks_t DATA_MASKS = data_masks();
+
+  localparam logic [ECC_ROW_W-1:0] ROW_MASKS[HALVES][HAMMING_W] = '{
+      '{
+          9'b010000001,
+          9'b010000010,
+          9'b100000100,
+          9'b100001000,
+          9'b000010000,
+          9'b000100000,
+          9'b001000000
+      },
+      '{
+          9'b100000010,
+          9'b010000010,
+          9'b001000001,
+          9'b000100001,
+          9'b000010000,
+          9'b000001000,
+          9'b000000100
+      }
+  };
+
+  // DECODE
+  lve_ecc_state_e [HALVES-1:0] half_state;
+
+  for (genvar half = 0; half < HALVES; half++) begin : g_halves
+    logic [HALF_DATA_W-1:0] data;
+    logic [  HAMMING_W-1:0] hamming;
+    logic                   parity;
+    logic [  HAMMING_W-1:0] syndrome;
+    logic                   odd;
+    logic [HALF_CODE_W-1:0] hit;  // one-hot, by Hamming position
+    logic [HALF_DATA_W-1:0] data_fixed;
+    logic [  HAMMING_W-1:0] hamming_fixed;
+    logic                   parity_fixed;
+
+    // Deinterleave
+    for (genvar index = 0; index < HALF_DATA_W; index++) begin : g_data
+      assign data[index] = code_i[2*index+half];
+    end
+    for (genvar check = 0; check < HAMMING_W; check++) begin : g_check_columns
+      assign hamming[check] = code_i[KEY_W+2*check+half];
+    end
+    assign parity = code_i[KEY_W+2*HAMMING_W+half];
+
+    // Syndrome and overall parity
+    // The check bits and the parity are formed exactly as the encoder forms
+    // them and then compared with the read ones. The proof needs that shared
+    // form to stay fast, and synthesis rebalances the trees anyway.
+    for (genvar check = 0; check < HAMMING_W; check++) begin : g_syndrome
+      assign syndrome[check] = hamming[check]
+          ^ (^(data & DATA_MASKS[check]) ^ ^(row_i & ROW_MASKS[half][check]));
+    end
+    assign odd = parity ^ ^{data, hamming};
+
+    // A flip is taken only with odd parity, so an even-parity syndrome never
+    // changes a bit.
+    for (genvar position = 0; position < HALF_CODE_W; position++) begin : g_hits
+      assign hit[position] = odd && syndrome == HAMMING_W'(position);
+    end
+
+    for (genvar index = 0; index < HALF_DATA_W; index++) begin : g_data_fixed
+      assign data_fixed[index] = data[index] ^ hit[data_position(index)];
+    end
+    for (genvar check = 0; check < HAMMING_W; check++) begin : g_hamming_fixed
+      assign hamming_fixed[check] = hamming[check] ^ hit[1<<check];
+    end
+    assign parity_fixed = parity ^ hit[0];
+
+    // Outcome
+    always_comb begin
+      if (!odd) begin
+        half_state[half] = (syndrome == '0) ? ECC_CLEAN : ECC_UNCORRECTABLE;
+      end else begin
+        half_state[half] = (32'(syndrome) < HALF_CODE_W) ? ECC_CORRECTED : ECC_UNCORRECTABLE;
+      end
+    end
+
+    // Outputs
+    assign key_o[half*HALF_DATA_W+:HALF_DATA_W] = data_fixed;
+    for (genvar index = 0; index < HALF_DATA_W; index++) begin : g_data_columns
+      assign code_o[2*index+half] = data_fixed[index];
+    end
+    for (genvar check = 0; check < HAMMING_W; check++) begin : g_check_columns_fixed
+      assign code_o[KEY_W+2*check+half] = hamming_fixed[check];
+    end
+    assign code_o[KEY_W+2*HAMMING_W+half] = parity_fixed;
+    assign halves_o[half] = half_state[half] != ECC_CLEAN;
+  end
+
+  // The state encoding is ordered, so the worst half is the larger.
+  assign state_o = (half_state[1] > half_state[0]) ? half_state[1] : half_state[0];
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  always_comb begin
+    if (!$isunknown({code_i, row_i})) begin
+      known_outputs_a : assert final (!$isunknown({key_o, code_o, state_o, halves_o}));
+      clean_halves_a : assert final ((state_o == ECC_CLEAN) == (halves_o == '0));
+    end
+  end
+`endif
+
+endmodule
