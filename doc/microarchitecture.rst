@@ -31,9 +31,9 @@ port in cycle ``t + INTAKE_BEAT_DELAY`` (2) and leaves at ``t + 48``. The
 cycle stamp is an 8-bit counter from the top, the same value in every unit.
 
 * The intake pushes a fragment's op in cycle ``t + 1`` or ``t + 2`` after its
-  first beat. The port control pipeline delivers the decision at most 14
-  cycles after the op push. The combine unit needs it before the first beat's
-  release.
+  first beat. Under the rate contract the port control pipeline delivers the
+  decision at most 13 cycles after the op push (see key store protection).
+  The combine unit needs it before the first beat's release.
 * A tick for every accepted beat that starts a block (beat index even) carries
   the beat's input stamp. The deadline of the block's request is ``stamp +
   KS_DEADLINE_OFFSET`` (23).
@@ -98,9 +98,11 @@ entry and an op but no record.
 ``lve_port_ctrl #(CFG)``, one per port, merges US, DS and command ops (US
 first, then DS, then commands; a command that has waited 8 cycles goes next)
 into one in-order pipeline: hash, classify (``lve_pid_classifier``), select
-(``lve_switch_sched``), key (``lve_key_store``, two ``lve_reuse_guard``) and
-decide. It keeps each direction's frame state (confirmed count and whether
-one exists) from the ops that pass the merge.
+(``lve_switch_sched``), key (``lve_key_store``), check (the key store's
+decoder, two ``lve_reuse_guard``) and decide. Scrub reads and repairs of
+``lve_key_scrub`` take the merge cycles that nothing else wants. The unit
+keeps each direction's frame state (confirmed count and whether one exists)
+from the ops that pass the merge.
 
 ======================  ====  ===========================================
 port                    dir   meaning
@@ -119,6 +121,12 @@ us_dec_valid_o          out
 us_dec_o                out
 init_done_o             out   reset clearing sweep finished
 zeroizing_o             out   a zeroize sweep is running
+scrub_cfg_i             in    ``lve_scrub_cfg_t`` from ECC_CTRL
+inject_i                in    ``lve_ecc_inject_t``, armed for this port only
+inject_done_o           out   the armed setting was used, or a zeroize of
+                              this port was accepted while armed
+ecc_valid_o, ecc_o      out   ``lve_ecc_ev_t``, one counted event
+scrub_pass_o            out   the scrubber has checked row 257
 ======================  ====  ===========================================
 
 ``lve_cb_gen #(CFG, DIR)``, one per port-direction, pairs each tick with its
@@ -223,6 +231,178 @@ more than the 288 adders and the increment registers that went, and the unit
 grew (see the cell counts under timing). The write enables are what a clock
 gate needs. Synthesis of the unit alone with clock gating allowed, which
 ``make synth`` does not do, gave 81,161 cells with 1,158 clock gates.
+
+Key store protection
+--------------------
+
+Every key row is stored as a 144-bit codeword in the layout of the
+specification, and every read of a row is checked before its key is used.
+The unicast rows keep the 256 x 128 key RAM and add a 256 x 16 RAM for the
+check columns (``u_check_ram``, flops by the wrapper's rule), which is
+addressed, written and read in the same cycle. The broadcast rows are two
+144-bit flop rows (``bcast_code_q``). No macro is added.
+
+Key store code
+~~~~~~~~~~~~~~
+
+The encoder and decoder, their row maps and their proof are described here.
+
+Pipeline
+~~~~~~~~
+
+The check stage sits between the key stage and the decide stage, so a
+decision leaves one cycle later than before.
+
+=======  ===========================  =================================================
+cycle    stage                        key store
+=======  ===========================  =================================================
+m        merge                        scrub read or repair enters a free slot
+m+1..3   hash, classify, select
+m+4      switch and key               row read (key and check RAMs, or broadcast flops);
+                                      load accepted, valid, fresh and poisoned bits set
+m+5      check                        decoder on the row read, into the check register;
+                                      load written with the encoder
+m+6      decide                       corrected key used; poisoning, counting, repair
+                                      request; repair written from the check register
+m+7      decision out
+=======  ===========================  =================================================
+
+The reuse guards read their marks in the check stage and compare them in the
+decide stage. Their read, compare and update are one stage later as a whole,
+so their forwarding is unchanged and their proof still applies.
+
+A fragment whose read is uncorrectable is a key error, and its class wins over
+reuse. It moves no mark, and US flags or drops it by the policy bit of the key
+class. The sweeps and the loads share one encoder, and a load XORs the
+injection mask into its codeword when the port is armed.
+
+Poisoning and counting
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each slot has a poisoned bit in flops beside its valid and fresh bits. The
+decide stage works on the read that the key stage issued two cycles before,
+and two things can happen to its slot in between:
+
+* An earlier read of the same row poisoned the slot. The read is then dead.
+  It counts nothing, so a poisoning is counted once.
+* A load or a zeroize ordered after the read was accepted. The read is then
+  superseded. It is still counted, but it poisons nothing and requests no
+  repair, because the row now holds a newer key.
+
+An event is counted when the slot was valid at the read and the read is not
+dead: a corrected fragment or scrub read, or an uncorrectable read of any
+source. The poisoning clears valid and fresh. A load or a zeroize in the key
+stage is applied after a poisoning in the decide stage. In the switch
+scheduler a poisoned slot counts as loaded for the in-use, pending and grace
+refusals, except as the target of a switch that neither direction has taken.
+Announcements see only the cleared valid bit, so a poisoned slot is empty.
+
+Scrubber and repair
+~~~~~~~~~~~~~~~~~~~
+
+``lve_key_scrub`` keeps the scrub row, the interval counter and the port's
+repair slot. The slot is free, held or pending.
+
+* A scrub read enters when the slot is free and the interval has run out,
+  and holds the slot until it reaches the decide stage. A corrected read of
+  a valid slot then leaves its row pending, any other outcome frees the slot.
+  Scrub reads are therefore at least 7 cycles apart, and a corrected scrub
+  read never loses its repair.
+* A fragment's repair request takes a free slot and is dropped otherwise.
+  It wins over a scrub read that would enter in the same cycle.
+* A pending repair enters the merge ahead of a scrub read. It reads the row
+  again in its own pass and writes the corrected codeword from the check
+  register when the read is corrected.
+* A load accepted in the key stage frees a pending repair of its row. No
+  repair enters while a key load is between the merge and the key stage,
+  since such a repair would be ordered after the load and escape it.
+* From the cycle after a zeroize is merged until its sweep ends, and before
+  the clearing sweep out of reset has ended, the slot is free, nothing is
+  offered and the scrub row returns to 0.
+
+The pass pulse is given when the scrub read of row 257 reaches the decide
+stage. By then the repair of every earlier row of the pass has been written,
+because the scrubber waits for each repair to enter before its next read.
+
+Merge rules
+~~~~~~~~~~~
+
+A scrub read or repair enters only when both lanes are empty, no command is
+waiting and no bubble is open, so it never takes a slot from traffic. A key
+load leaves one empty slot behind it (its write in the check stage) and a
+repair two (its write in the decide stage). Nothing enters in these slots.
+The key store asserts that no key RAM read meets a write.
+
+Merge wait and latency
+~~~~~~~~~~~~~~~~~~~~~~
+
+The merge wait of an op is counted from the first cycle its lane could pop
+it. We bounded it by an exhaustive search of the merge's states under the rate
+contract: DS ops at least 2 cycles apart, US ops at least 3 cycles apart and
+at most one every 3.41 cycles, one command of the port at a time, and a
+repair offered whenever the merge is free.
+
+* Without repairs a DS op waits at most 2 cycles and a US op 1.
+* A repair's two empty slots delay the ops that arrive behind it by 2 cycles.
+  The backlog they leave can keep the lanes busy while a key load that
+  arrived in the same cycles reaches its age of 8, and the load, its bubble
+  and a US op then delay a DS op once more. A DS op waits at most 5 cycles
+  and a US op 2.
+* At most 4 DS ops are accepted and not yet merged, and at most one US op
+  waits, so op queues of 4 entries stay enough and DS never stalls on them.
+
+The decision leaves ``1 + w + 7`` cycles after the op push, at most 13 for
+DS. From the first beat in cycle ``t``, a DS decision is out by ``t + 15``
+(``t + 12`` when no repair is involved). The CB generator requests block 0
+two cycles later, and the request can enter a pipeline in ``t + 19``, so the
+keystream scheduler keeps 4 cycles of slack for block 0 against its deadline
+``t + 23``. This was 8 cycles before the check stage.
+
+The unit test measures waits at the contract's rates with repairs forced by
+flips and a scrub read due every cycle: DS 3, US 2, decisions at most 11
+cycles after the push.
+
+Scrub and repair wait
+~~~~~~~~~~~~~~~~~~~~~
+
+A scrub read or repair waits only while the merge is busy. Without commands
+the lanes bring at most 0.79 ops a cycle, and the search finds at most 5 busy
+cycles in a row. A waiting command also keeps them out. The search lets a
+key load follow the previous command after 17 cycles, the time to write its
+key words once that command is done. When the other commands of a port are
+taken at least 11 cycles apart, the longest busy run is 19 cycles, and 26
+for a repair, which also waits out the hold behind a key load. This stays
+well inside the 64 cycles of the specification. The register block can
+start a command 10 cycles after the previous one was taken, when software
+polls and writes at the bus's full speed. A port that is given commands that
+fast without a pause, together with both lanes at their full contract rate,
+can keep its scrubber waiting for up to 75 cycles. The unit test measured at
+most 13 cycles.
+
+A pass takes ``258 max(N, 7)`` cycles with idle lanes, and at most
+``258 (max(N, 7) + W)`` with a wait bound ``W``, within ``258 (N + 64)``
+for every ``N`` when ``W`` is 57 or less. A row with a repair adds the
+repair's wait and its three merge cycles.
+
+Area and timing
+~~~~~~~~~~~~~~~
+
+``make synth`` on the default build with the protection and its registers
+gave 1,317,421 cells, 326,171 of them registers, and met the clock with 62 ps
+to spare, the latest path still inside the keystream scheduler. That is
+145,697 cells and 40,146 registers more than the last run under timing
+below. The check RAMs in flops with their read muxes are most of it, about
+4,100 registers a port.
+
+``make synth SYNTH_TOP=lve_port_ctrl`` gives about 39,000 cells and 10,288
+registers for one port, against 19,360 and 5,398 before. Alone the unit sits
+at the edge of the clock in every run, before the protection too (3 ps to
+spare). Its last runs met it with 11 ps and missed it by 2 ps, on paths that
+the protection left alone: from the select stage into the switch
+scheduler's write register, and the frame count increment of stage 1. The
+read slot reaches the check RAM's read mux through the last address
+multiplexer only, because the write address is chosen from flops, and the
+merge takes a scrub read or repair on flops and lane states alone.
 
 Timing
 ------

@@ -21,7 +21,13 @@ module lve_port_ctrl #(
     output logic us_dec_valid_o,
     output lve_pkg::lve_decision_t us_dec_o,
     output logic init_done_o,
-    output logic zeroizing_o
+    output logic zeroizing_o,
+    input lve_pkg::lve_scrub_cfg_t scrub_cfg_i,  // from ECC_CTRL, same for all ports
+    input lve_pkg::lve_ecc_inject_t inject_i,  // armed only when ECC_INJECT names this port
+    output logic inject_done_o,
+    output logic ecc_valid_o,
+    output lve_pkg::lve_ecc_ev_t ecc_o,
+    output logic scrub_pass_o
 );
 
   import lve_pkg::*;
@@ -45,11 +51,14 @@ module lve_port_ctrl #(
   } held_cmd_t;
 
   typedef struct packed {
-    logic                cmd;
-    lve_dir_e            dir;
-    lve_op_t             op;
-    logic [FCNT_W-1:0]   fcnt_next;
-    logic [HW_INDEX_W:0] index_end;
+    logic                 cmd;
+    logic                 scrub;
+    logic                 repair;
+    logic [ECC_ROW_W-1:0] row;        // row of a scrub read or repair
+    lve_dir_e             dir;
+    lve_op_t              op;
+    logic [FCNT_W-1:0]    fcnt_next;
+    logic [HW_INDEX_W:0]  index_end;
   } flow_t;
 
   typedef struct packed {
@@ -62,11 +71,10 @@ module lve_port_ctrl #(
   } select_t;
 
   typedef struct packed {
-    lve_err_e     err;
-    logic         keyed;
-    logic [1:0]   key_index;
-    logic         load_ok;
-    lve_cmd_rsp_t rsp;
+    lve_err_e   err;
+    logic       keyed;
+    logic [1:0] key_index;
+    logic       load_ok;
   } key_t;
 
   // RESET SWEEP, ZEROIZE SWEEP AND CLASSIFIER CLEARING
@@ -119,31 +127,41 @@ module lve_port_ctrl #(
   // MERGE
   logic merge_valid;
   logic merge_cmd;
+  logic merge_scrub;
+  logic merge_repair;
   lve_dir_e merge_dir;
   lve_op_t merge_op;
   logic cmd_busy_q;
   held_cmd_t cmd_q;
+  logic scrub_valid;
+  logic repair_valid;
+  logic [ECC_ROW_W-1:0] scrub_row;
+  logic [ECC_ROW_W-1:0] repair_row;
 
   lve_port_merge #(
       .CFG(CFG)
   ) u_merge (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .ds_op_valid_i(ds_op_valid_i),
-      .ds_op_i      (ds_op_i),
-      .ds_op_pop_o  (ds_op_pop_o),
-      .us_op_valid_i(us_op_valid_i),
-      .us_op_i      (us_op_i),
-      .us_op_pop_o  (us_op_pop_o),
-      .cmd_valid_i  (cmd_valid_i),
-      .cmd_op_i     (cmd_i.op),
-      .cmd_ready_o  (cmd_ready_o),
-      .open_i       (init_done_q && cls_ready),
-      .cmd_open_i   (!cmd_busy_q),
-      .out_valid_o  (merge_valid),
-      .out_cmd_o    (merge_cmd),
-      .out_dir_o    (merge_dir),
-      .out_op_o     (merge_op)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ds_op_valid_i (ds_op_valid_i),
+      .ds_op_i       (ds_op_i),
+      .ds_op_pop_o   (ds_op_pop_o),
+      .us_op_valid_i (us_op_valid_i),
+      .us_op_i       (us_op_i),
+      .us_op_pop_o   (us_op_pop_o),
+      .cmd_valid_i   (cmd_valid_i),
+      .cmd_op_i      (cmd_i.op),
+      .cmd_ready_o   (cmd_ready_o),
+      .open_i        (init_done_q && cls_ready),
+      .cmd_open_i    (!cmd_busy_q),
+      .repair_valid_i(repair_valid),
+      .scrub_valid_i (scrub_valid),
+      .out_valid_o   (merge_valid),
+      .out_cmd_o     (merge_cmd),
+      .out_repair_o  (merge_repair),
+      .out_scrub_o   (merge_scrub),
+      .out_dir_o     (merge_dir),
+      .out_op_o      (merge_op)
   );
 
   // One command is in flight at a time, so its arguments stay in cmd_q and
@@ -190,7 +208,7 @@ module lve_port_ctrl #(
         CMD_CLS_READ:   cls_req_op = CLS_READ;
         default:        cls_req_valid = 1'b0;
       endcase
-    end else if (merge_valid) begin
+    end else if (merge_valid && !merge_scrub && !merge_repair) begin
       cls_req_valid = (merge_op.kind == OP_FRAG);
     end
   end
@@ -228,7 +246,7 @@ module lve_port_ctrl #(
   // The classifier answers as the op reaches stage 3. Stage 1 prepares the
   // sums that the later stages only select.
   logic [3:1] valid_q;
-  flow_t flow_q[1:5];
+  flow_t flow_q[1:6];
   logic [FCNT_W-1:0] cmd_end_q;
   logic [HW_INDEX_W:0] blocks;
 
@@ -236,6 +254,9 @@ module lve_port_ctrl #(
 
   always_ff @(posedge clk_i) begin
     flow_q[1].cmd <= merge_cmd;
+    flow_q[1].scrub <= merge_scrub;
+    flow_q[1].repair <= merge_repair;
+    flow_q[1].row <= merge_repair ? repair_row : scrub_row;
     flow_q[1].dir <= merge_dir;
     flow_q[1].op <= merge_op;
     flow_q[1].fcnt_next <= '0;
@@ -246,6 +267,7 @@ module lve_port_ctrl #(
     flow_q[3] <= flow_q[2];
     flow_q[4] <= flow_q[3];
     flow_q[5] <= flow_q[4];
+    flow_q[6] <= flow_q[5];
     cmd_end_q <= cmd_q.frame + FCNT_W'(cmd_q.grace);
   end
 
@@ -263,7 +285,8 @@ module lve_port_ctrl #(
   logic s3_cls_cmd;
   select_t select_d;
 
-  assign s3_frag = valid_q[3] && !flow_q[3].cmd && (flow_q[3].op.kind == OP_FRAG);
+  assign s3_frag = valid_q[3] && !flow_q[3].cmd && !flow_q[3].scrub && !flow_q[3].repair
+      && (flow_q[3].op.kind == OP_FRAG);
   assign s3_context_cmd = valid_q[3] && flow_q[3].cmd
       && (cmd_q.op == CMD_KEY_LOAD || cmd_q.op == CMD_ANNOUNCE);
   assign s3_cls_cmd = valid_q[3] && flow_q[3].cmd && (cmd_q.op inside {
@@ -289,6 +312,9 @@ module lve_port_ctrl #(
     if (flow_q[3].cmd) begin
       select_d.bcast = cmd_q.bcast;
       select_d.onu   = cmd_q.onu;
+    end else if (flow_q[3].scrub || flow_q[3].repair) begin
+      select_d.bcast = flow_q[3].row[ECC_ROW_W-1];
+      select_d.onu   = flow_q[3].row[1+:ONU_W];
     end else begin
       select_d.bcast = cls_rsp_entry.bcast;
       select_d.onu   = cls_rsp_entry.onu;
@@ -302,6 +328,8 @@ module lve_port_ctrl #(
   logic s4_load;
   logic s4_announce;
   logic s4_zeroize;
+  logic s4_upkeep;  // a scrub read or repair
+  logic s4_op;  // a fragment or mark
   logic [1:0] count_valid_q;
   logic [FCNT_W-1:0] count_q[2];
   logic ds_active;
@@ -313,13 +341,17 @@ module lve_port_ctrl #(
   logic stale_slot;
   logic [1:0] slot_valid;
   logic [1:0] slot_fresh;
+  logic [1:0] slot_poisoned;
   logic [1:0] us_index;
   logic needs_key;
   logic key_slot;
   logic key_err;
   logic key_read;
+  logic row_read;
+  logic read_slot;
+  lve_ecc_src_e read_src;
   key_t key_d;
-  logic [KEY_W-1:0] key;
+  lve_cmd_rsp_t rsp_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -333,7 +365,10 @@ module lve_port_ctrl #(
     select_q <= select_d;
   end
 
-  assign s4_frag       = s4_valid_q && !flow_q[4].cmd && (flow_q[4].op.kind == OP_FRAG);
+  assign s4_upkeep     = s4_valid_q && (flow_q[4].scrub || flow_q[4].repair);
+  assign s4_op         = s4_valid_q && !flow_q[4].cmd && !s4_upkeep;
+
+  assign s4_frag       = s4_op && (flow_q[4].op.kind == OP_FRAG);
   assign s4_load       = s4_valid_q && flow_q[4].cmd && (cmd_q.op == CMD_KEY_LOAD);
   assign s4_announce   = s4_valid_q && flow_q[4].cmd && (cmd_q.op == CMD_ANNOUNCE);
   assign s4_zeroize    = s4_valid_q && flow_q[4].cmd && (cmd_q.op == CMD_ZEROIZE);
@@ -346,7 +381,7 @@ module lve_port_ctrl #(
       count_valid_q <= '0;
       count_q[0]    <= '0;
       count_q[1]    <= '0;
-    end else if (s4_valid_q && !flow_q[4].cmd && flow_q[4].op.confirmed) begin
+    end else if (s4_op && flow_q[4].op.confirmed) begin
       count_valid_q[flow_q[4].dir] <= 1'b1;
       count_q[flow_q[4].dir]       <= flow_q[4].op.fcnt;
     end
@@ -355,35 +390,36 @@ module lve_port_ctrl #(
   lve_switch_sched #(
       .CFG(CFG)
   ) u_switch_sched (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .rd_en_i      ((s3_frag && cls_rsp_hit) || s3_context_cmd),
-      .rd_bcast_i   (select_d.bcast),
-      .rd_onu_i     (select_d.onu),
-      .bcast_i      (select_q.bcast),
-      .onu_i        (select_q.onu),
-      .frag_i       (s4_frag && select_q.err == ERR_NONE && flow_q[4].op.confirmed),
-      .dir_i        (flow_q[4].dir),
-      .fcnt_i       (flow_q[4].op.fcnt),
-      .load_i       (s4_load),
-      .announce_i   (s4_announce),
-      .slot_i       (cmd_q.slot),
-      .frame_i      (cmd_q.frame),
-      .end_i        (cmd_end_q),
-      .clear_i      (sweep_q),
-      .count_valid_i(count_valid_q),
-      .count_i      (count_q),
-      .slot_valid_i (slot_valid),
-      .slot_fresh_i (slot_fresh),
-      .ds_active_o  (ds_active),
-      .us_active_o  (us_active),
-      .us_window_o  (us_window),
-      .result_o     (switch_result),
-      .load_ok_o    (load_ok),
-      .stale_o      (stale),
-      .stale_slot_o (stale_slot),
-      .sweep_i      (sweep_q && 32'(sweep_row_q) < CFG.onus),
-      .sweep_row_i  (sweep_row_q[ONU_W-1:0])
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rd_en_i        ((s3_frag && cls_rsp_hit) || s3_context_cmd),
+      .rd_bcast_i     (select_d.bcast),
+      .rd_onu_i       (select_d.onu),
+      .bcast_i        (select_q.bcast),
+      .onu_i          (select_q.onu),
+      .frag_i         (s4_frag && select_q.err == ERR_NONE && flow_q[4].op.confirmed),
+      .dir_i          (flow_q[4].dir),
+      .fcnt_i         (flow_q[4].op.fcnt),
+      .load_i         (s4_load),
+      .announce_i     (s4_announce),
+      .slot_i         (cmd_q.slot),
+      .frame_i        (cmd_q.frame),
+      .end_i          (cmd_end_q),
+      .clear_i        (sweep_q),
+      .count_valid_i  (count_valid_q),
+      .count_i        (count_q),
+      .slot_valid_i   (slot_valid),
+      .slot_fresh_i   (slot_fresh),
+      .slot_poisoned_i(slot_poisoned),
+      .ds_active_o    (ds_active),
+      .us_active_o    (us_active),
+      .us_window_o    (us_window),
+      .result_o       (switch_result),
+      .load_ok_o      (load_ok),
+      .stale_o        (stale),
+      .stale_slot_o   (stale_slot),
+      .sweep_i        (sweep_q && 32'(sweep_row_q) < CFG.onus),
+      .sweep_row_i    (sweep_row_q[ONU_W-1:0])
   );
 
   // Key selection. DS takes its active slot, US the slot its header names.
@@ -406,15 +442,29 @@ module lve_port_ctrl #(
     end
   end
 
-  assign key_read = s4_frag && select_q.err == ERR_NONE && needs_key && !key_err;
+  assign key_read  = s4_frag && select_q.err == ERR_NONE && needs_key && !key_err;
+
+  // Scrub reads and repairs read their row whatever the slot's state.
+  assign row_read  = key_read || s4_upkeep;
+  assign read_slot = s4_upkeep ? flow_q[4].row[0] : key_slot;
+
+  always_comb begin
+    if (flow_q[4].repair) begin
+      read_src = ECC_SRC_REPAIR;
+    end else if (flow_q[4].scrub) begin
+      read_src = ECC_SRC_SCRUB;
+    end else begin
+      read_src = ECC_SRC_FRAG;
+    end
+  end
 
   always_comb begin
     key_d         = '0;
     key_d.keyed   = key_read;
     key_d.load_ok = load_ok;
-    key_d.rsp     = select_q.rsp;
+    rsp_d         = select_q.rsp;
     if (s4_load || s4_announce) begin
-      key_d.rsp.result = switch_result;
+      rsp_d.result = switch_result;
     end
     if (select_q.err != ERR_NONE) begin
       key_d.err = select_q.err;
@@ -428,51 +478,130 @@ module lve_port_ctrl #(
     end
   end
 
+  // KEY STORE AND SCRUBBER
+  logic [KEY_W-1:0] key;
+  logic key_error;
+  logic scrub_done;
+  logic [ECC_ROW_W-1:0] done_row;
+  logic repair_request;
+  logic corrected;
+  logic zeroize_busy;
+  logic [ECC_ROW_W-1:0] load_row;
+
+  assign zeroize_busy = cmd_busy_q && cmd_q.op == CMD_ZEROIZE;
+  assign load_row = select_q.bcast ? ECC_ROW_W'(ECC_BCAST_ROW) + ECC_ROW_W'(cmd_q.slot)
+                                   : {1'b0, select_q.onu, cmd_q.slot};
+
   lve_key_store #(
       .CFG(CFG)
   ) u_key_store (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .bcast_i     (select_q.bcast),
-      .onu_i       (select_q.onu),
-      .slot_valid_o(slot_valid),
-      .slot_fresh_o(slot_fresh),
-      .read_i      (key_read),
-      .read_slot_i (key_slot),
-      .load_i      (load_ok),
-      .load_slot_i (cmd_q.slot),
-      .stale_i     (stale),
-      .stale_slot_i(stale_slot),
-      .zeroize_i   (s4_zeroize),
-      .key_i       (cmd_q.key),
-      .key_o       (key),
-      .sweep_i     (sweep_q),
-      .sweep_row_i (sweep_row_q)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .bcast_i         (select_q.bcast),
+      .onu_i           (select_q.onu),
+      .slot_valid_o    (slot_valid),
+      .slot_fresh_o    (slot_fresh),
+      .slot_poisoned_o (slot_poisoned),
+      .read_i          (row_read),
+      .read_slot_i     (read_slot),
+      .read_src_i      (read_src),
+      .load_i          (load_ok),
+      .load_slot_i     (cmd_q.slot),
+      .stale_i         (stale),
+      .stale_slot_i    (stale_slot),
+      .zeroize_i       (s4_zeroize),
+      .key_i           (cmd_q.key),
+      .inject_i        (inject_i),
+      .inject_done_o   (inject_done_o),
+      .key_o           (key),
+      .key_error_o     (key_error),
+      .scrub_done_o    (scrub_done),
+      .done_row_o      (done_row),
+      .corrected_o     (corrected),
+      .repair_request_o(repair_request),
+      .ecc_valid_o     (ecc_valid_o),
+      .ecc_o           (ecc_o),
+      .sweep_i         (sweep_q),
+      .sweep_row_i     (sweep_row_q)
   );
 
-  // DECIDE STAGE
+  lve_key_scrub #(
+      .CFG(CFG)
+  ) u_scrub (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (scrub_cfg_i),
+      .idle_i          (!init_done_q || zeroize_busy),
+      .hold_i          (cmd_busy_q && cmd_q.op == CMD_KEY_LOAD),
+      .scrub_valid_o   (scrub_valid),
+      .scrub_row_o     (scrub_row),
+      .scrub_take_i    (merge_scrub),
+      .repair_valid_o  (repair_valid),
+      .repair_row_o    (repair_row),
+      .repair_take_i   (merge_repair),
+      .scrub_done_i    (scrub_done),
+      .scrub_done_row_i(done_row),
+      .corrected_i     (corrected),
+      .request_i       (repair_request),
+      .request_row_i   (done_row),
+      .cancel_i        (load_ok),
+      .cancel_row_i    (load_row),
+      .pass_o          (scrub_pass_o)
+  );
+
+  // CHECK STAGE
+  // The key read in the key stage is checked here, and the high-water marks
+  // are read one stage late so that they are compared beside the checked key.
   logic s5_valid_q;
-  key_t key_q;
+  key_t key5_q;
+  lve_cmd_rsp_t rsp5_q;
+  logic mark_read_q;
+  logic mark_bcast_q;
+  logic [ONU_W-1:0] mark_onu_q;
+  logic mark_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s5_valid_q  <= 1'b0;
+      mark_read_q <= 1'b0;
+    end else begin
+      s5_valid_q  <= s4_valid_q;
+      mark_read_q <= key_read;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    key5_q       <= key_d;
+    rsp5_q       <= rsp_d;
+    mark_bcast_q <= select_q.bcast;
+    mark_onu_q   <= select_q.onu;
+    mark_slot_q  <= flow_q[4].cmd ? cmd_q.slot : key_slot;
+  end
+
+  // DECIDE STAGE
+  logic s6_valid_q;
+  key_t key6_q;
   logic [1:0] mark_ok;
   logic [1:0] mark_update;
-  logic s5_frag;
+  logic s6_frag;
   lve_err_e err;
   logic crypt;
   lve_action_e action;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s5_valid_q <= 1'b0;
+      s6_valid_q <= 1'b0;
     end else begin
-      s5_valid_q <= s4_valid_q;
+      s6_valid_q <= s5_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    key_q <= key_d;
+    key6_q <= key5_q;
   end
 
-  assign s5_frag = s5_valid_q && !flow_q[5].cmd && (flow_q[5].op.kind == OP_FRAG);
+  assign s6_frag = s6_valid_q && !flow_q[6].cmd && !flow_q[6].scrub && !flow_q[6].repair
+      && (flow_q[6].op.kind == OP_FRAG);
 
   for (genvar d = 0; d < 2; d++) begin : g_guard
     lve_reuse_guard #(
@@ -480,17 +609,17 @@ module lve_port_ctrl #(
     ) u_guard (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .read_i     (key_read && flow_q[4].dir == lve_dir_e'(d)),
-        .bcast_i    (select_q.bcast),
-        .onu_i      (select_q.onu),
-        .slot_i     (flow_q[4].cmd ? cmd_q.slot : key_slot),
-        .fcnt_i     (flow_q[5].op.fcnt),
-        .fcnt_next_i(flow_q[5].fcnt_next),
-        .index_i    (flow_q[5].op.desc.offset[INDEX_SHIFT+:HW_INDEX_W]),
-        .index_end_i(flow_q[5].index_end),
+        .read_i     (mark_read_q && flow_q[5].dir == lve_dir_e'(d)),
+        .bcast_i    (mark_bcast_q),
+        .onu_i      (mark_onu_q),
+        .slot_i     (mark_slot_q),
+        .fcnt_i     (flow_q[6].op.fcnt),
+        .fcnt_next_i(flow_q[6].fcnt_next),
+        .index_i    (flow_q[6].op.desc.offset[INDEX_SHIFT+:HW_INDEX_W]),
+        .index_end_i(flow_q[6].index_end),
         .ok_o       (mark_ok[d]),
         .update_i   (mark_update[d]),
-        .clear_i    (s5_valid_q && key_q.load_ok),
+        .clear_i    (s6_valid_q && key6_q.load_ok),
         .sweep_i    (sweep_q),
         .sweep_row_i(sweep_row_q)
     );
@@ -505,18 +634,21 @@ module lve_port_ctrl #(
 
   assign policy_by_class = POLICY_W'(us_policy_i);
 
+  // An uncorrectable key is a key error, which comes before the reuse check.
   always_comb begin
-    err = key_q.err;
-    if (err == ERR_NONE && key_q.keyed && !mark_ok[flow_q[5].dir]) begin
+    err = key6_q.err;
+    if (err == ERR_NONE && key6_q.keyed && key_error) begin
+      err = ERR_KEY;
+    end else if (err == ERR_NONE && key6_q.keyed && !mark_ok[flow_q[6].dir]) begin
       err = ERR_REUSE;
     end
-    crypt = key_q.keyed && err == ERR_NONE;
+    crypt = key6_q.keyed && err == ERR_NONE;
     for (int d = 0; d < 2; d++) begin
-      mark_update[d] = s5_frag && crypt && flow_q[5].dir == lve_dir_e'(d);
+      mark_update[d] = s6_frag && crypt && flow_q[6].dir == lve_dir_e'(d);
     end
     if (err == ERR_NONE) begin
       action = crypt ? ACT_CRYPT : ACT_CLEAR;
-    end else if (flow_q[5].dir == DIR_DS || err > ERR_REUSE || policy_by_class[err]) begin
+    end else if (flow_q[6].dir == DIR_DS || err > ERR_REUSE || policy_by_class[err]) begin
       action = ACT_DROP;
     end else begin
       action = ACT_CLEAR;
@@ -524,6 +656,8 @@ module lve_port_ctrl #(
   end
 
   // DECISIONS AND RESPONSES
+  // Commands answer from the check stage, since nothing after it changes
+  // their result.
   logic ds_dec_valid_q;
   logic us_dec_valid_q;
   lve_decision_t dec_q;
@@ -541,8 +675,8 @@ module lve_port_ctrl #(
       rsp_valid_q    <= 1'b0;
       cmd_busy_q     <= 1'b0;
     end else begin
-      ds_dec_valid_q <= s5_frag && flow_q[5].dir == DIR_DS;
-      us_dec_valid_q <= s5_frag && flow_q[5].dir == DIR_US;
+      ds_dec_valid_q <= s6_frag && flow_q[6].dir == DIR_DS;
+      us_dec_valid_q <= s6_frag && flow_q[6].dir == DIR_US;
       rsp_valid_q    <= rsp_done;
       if (cmd_ready_o) begin
         cmd_busy_q <= 1'b1;
@@ -553,18 +687,18 @@ module lve_port_ctrl #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (s5_frag) begin
-      dec_q.record         <= flow_q[5].op.record;
+    if (s6_frag) begin
+      dec_q.record         <= flow_q[6].op.record;
       dec_q.action         <= action;
       dec_q.err            <= err;
-      dec_q.desc           <= flow_q[5].op.desc;
-      dec_q.desc.key_index <= key_q.key_index;
+      dec_q.desc           <= flow_q[6].op.desc;
+      dec_q.desc.key_index <= key6_q.key_index;
       dec_q.key            <= crypt ? key : '0;
-      dec_q.fcnt           <= flow_q[5].op.fcnt;
-      dec_q.index0         <= CB_INDEX_W'(flow_q[5].op.desc.offset >> INDEX_SHIFT);
+      dec_q.fcnt           <= flow_q[6].op.fcnt;
+      dec_q.index0         <= CB_INDEX_W'(flow_q[6].op.desc.offset >> INDEX_SHIFT);
     end
     if (rsp_done) begin
-      rsp_q <= (sweep_last && sweep_zeroize_q) ? '0 : key_q.rsp;
+      rsp_q <= (sweep_last && sweep_zeroize_q) ? '0 : rsp5_q;
     end
   end
 
@@ -616,6 +750,26 @@ module lve_port_ctrl #(
 
   init_done_stays_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_done_q |=> init_done_q);
+
+  no_maintenance_in_sweep_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    merge_scrub || merge_repair |-> init_done_q && !zeroize_busy && !sweep_q);
+
+  no_row_read_in_sweep_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_read |-> !sweep_q);
+
+  uncorrectable_never_used_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s6_frag && key6_q.keyed && key_error |-> !crypt && err == ERR_KEY && mark_update == '0);
+
+  decision_key_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s6_frag && crypt |-> !key_error);
+
+  frag_read_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) s6_frag && key6_q.keyed && key_error);
+
+  repair_in_flight_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) merge_repair ##3 merge_valid);
 `endif
 
 endmodule

@@ -13,10 +13,14 @@ module lve_port_merge #(
     input  logic                 cmd_valid_i,
     input  lve_pkg::lve_cmd_op_e cmd_op_i,
     output logic                 cmd_ready_o,
-    input  logic                 open_i,         // pipeline takes an entry this cycle
-    input  logic                 cmd_open_i,     // a command may enter
+    input  logic                 open_i,          // pipeline takes an entry this cycle
+    input  logic                 cmd_open_i,      // a command may enter
+    input  logic                 repair_valid_i,  // a repair is pending
+    input  logic                 scrub_valid_i,   // a scrub read is due
     output logic                 out_valid_o,
     output logic                 out_cmd_o,
+    output logic                 out_repair_o,
+    output logic                 out_scrub_o,
     output lve_pkg::lve_dir_e    out_dir_o,
     output lve_pkg::lve_op_t     out_op_o
 );
@@ -67,23 +71,30 @@ module lve_port_merge #(
       .count_o(us_count)
   );
 
-  // COMMAND AGE AND KEY LOAD BUBBLE
-  // A key load writes the key RAM one stage after the ops read it, so the
-  // slot behind it is left empty.
+  // COMMAND AGE AND BUBBLES
+  // A key load writes the key RAM one stage after the ops read it, and a
+  // repair two stages after, so one and two empty slots follow them.
   logic [WAIT_W-1:0] wait_q;
-  logic bubble_q;
+  logic [1:0] bubble_q;
   logic urgent;
   logic open;
+  logic idle;
 
   assign urgent = (wait_q == WAIT_W'(CMD_WAIT));
-  assign open   = open_i && !bubble_q;
+  assign open   = open_i && bubble_q == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q   <= '0;
-      bubble_q <= 1'b0;
+      bubble_q <= '0;
     end else begin
-      bubble_q <= cmd_ready_o && (cmd_op_i == CMD_KEY_LOAD);
+      if (cmd_ready_o && (cmd_op_i == CMD_KEY_LOAD)) begin
+        bubble_q <= 2'd1;
+      end else if (out_repair_o) begin
+        bubble_q <= 2'd2;
+      end else if (bubble_q != '0) begin
+        bubble_q <= bubble_q - 1'b1;
+      end
       if (!cmd_valid_i || cmd_ready_o) begin
         wait_q <= '0;
       end else if (!urgent) begin
@@ -93,14 +104,20 @@ module lve_port_merge #(
   end
 
   // ARBITRATION
-  assign cmd_ready_o = open && cmd_open_i && cmd_valid_i && (urgent || (us_empty && ds_empty));
-  assign us_op_pop_o = open && !us_empty && !cmd_ready_o;
-  assign ds_op_pop_o = open && us_empty && !ds_empty && !cmd_ready_o;
+  // Repairs and scrub reads take only a slot that no op or command wants,
+  // and never age.
+  assign cmd_ready_o  = open && cmd_open_i && cmd_valid_i && (urgent || (us_empty && ds_empty));
+  assign us_op_pop_o  = open && !us_empty && !cmd_ready_o;
+  assign ds_op_pop_o  = open && us_empty && !ds_empty && !cmd_ready_o;
 
-  assign out_valid_o = cmd_ready_o || us_op_pop_o || ds_op_pop_o;
-  assign out_cmd_o   = cmd_ready_o;
-  assign out_dir_o   = us_op_pop_o ? DIR_US : DIR_DS;
-  assign out_op_o    = us_op_pop_o ? us_head : ds_head;
+  assign idle         = bubble_q == '0 && us_empty && ds_empty && !cmd_valid_i;
+  assign out_repair_o = idle && repair_valid_i;
+  assign out_scrub_o  = idle && !repair_valid_i && scrub_valid_i;
+
+  assign out_valid_o  = cmd_ready_o || us_op_pop_o || ds_op_pop_o || out_repair_o || out_scrub_o;
+  assign out_cmd_o    = cmd_ready_o;
+  assign out_dir_o    = us_op_pop_o ? DIR_US : DIR_DS;
+  assign out_op_o     = us_op_pop_o ? us_head : ds_head;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -112,8 +129,21 @@ module lve_port_merge #(
 
   one_winner_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {cmd_ready_o, us_op_pop_o, ds_op_pop_o}
+      {cmd_ready_o, us_op_pop_o, ds_op_pop_o, out_repair_o, out_scrub_o}
   ));
+
+  nothing_in_bubble_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bubble_q != '0 |-> !out_valid_o);
+
+  two_after_repair_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_repair_o |=> !out_valid_o [* 2]);
+
+  repair_waits_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) repair_valid_i && !idle);
+
+  repair_behind_op_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    out_repair_o ##1 (ds_op_valid_i || us_op_valid_i));
 
   command_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

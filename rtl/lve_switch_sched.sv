@@ -26,6 +26,7 @@ module lve_switch_sched #(
     input logic [FCNT_W-1:0] count_i[2],
     input logic [1:0] slot_valid_i,  // slots A and B of the context
     input logic [1:0] slot_fresh_i,
+    input logic [1:0] slot_poisoned_i,
     output logic ds_active_o,
     output logic us_active_o,
     output logic us_window_o,
@@ -189,24 +190,32 @@ module lve_switch_sched #(
   assign stale_slot_o = current.ds_active;
 
   // KEY LOAD AND ANNOUNCEMENT CHECKS
+  // A poisoned slot counts as loaded for the refusals of a key load, except
+  // as the target of a switch that neither direction has taken, where no
+  // counter block has been used since its load.
   logic grace_open;
   logic slot_active;
+  logic slot_loaded;
   logic slot_fresh;
+  logic untaken_target;
   logic announce_ok;
 
-  assign grace_open  = taken.switch_valid && taken.us_taken && us_count_in_window;
-  assign slot_active = (slot_i == taken.ds_active) || (slot_i == taken.us_active);
-  assign slot_fresh  = slot_fresh_i[slot_i] && !(ds_take && slot_i == current.ds_active);
+  assign grace_open     = taken.switch_valid && taken.us_taken && us_count_in_window;
+  assign slot_active    = (slot_i == taken.ds_active) || (slot_i == taken.us_active);
+  assign slot_loaded    = slot_valid_i[slot_i] || slot_poisoned_i[slot_i];
+  assign slot_fresh     = slot_fresh_i[slot_i] && !(ds_take && slot_i == current.ds_active);
+  assign untaken_target = !taken.ds_taken && !taken.us_taken;
 
   always_comb begin
     result_o = RES_OK;
     if (clear_i) begin
       result_o = RES_ZEROIZING;
     end else if (load_i) begin
-      if (slot_valid_i[slot_i] && slot_active) begin
+      if (slot_loaded && slot_active) begin
         result_o = RES_KEY_IN_USE;
       end else if (taken.switch_valid && taken.target == slot_i
-                   && !(taken.ds_taken && taken.us_taken)) begin
+                   && !(taken.ds_taken && taken.us_taken)
+                   && !(slot_poisoned_i[slot_i] && untaken_target)) begin
         result_o = RES_KEY_PENDING;
       end else if (grace_open && slot_i != taken.us_active) begin
         result_o = RES_KEY_GRACE;
@@ -269,6 +278,18 @@ module lve_switch_sched #(
   target_not_active_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     announce_ok |-> slot_i != taken.ds_active && slot_i != taken.us_active);
+
+  poisoned_not_valid_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    frag_i || load_i || announce_i |-> (slot_poisoned_i & slot_valid_i) == '0);
+
+  poisoned_target_loaded_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    load_ok_o && slot_poisoned_i[slot_i] && taken.switch_valid && taken.target == slot_i);
+
+  poisoned_in_use_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    load_i && result_o == RES_KEY_IN_USE && slot_poisoned_i[slot_i]);
 `endif
 
 endmodule

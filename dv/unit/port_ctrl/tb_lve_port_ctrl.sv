@@ -7,7 +7,13 @@ module tb_lve_port_ctrl;
   localparam int unsigned PERIOD = 4;
   localparam int unsigned CONTEXTS = CFG.onus + 1;
   localparam int unsigned BCAST = CFG.onus;
-  localparam int unsigned MAX_DECISION_DELAY = 14;
+  // Op push to decision: the lane's register, a merge wait of up to 5 cycles
+  // at the contract's rates and 7 pipeline stages. Cases that run both lanes
+  // faster than the contract back up the queues. For them the test keeps the
+  // earlier bound of 14 and adds the check stage and the 3 cycles that a
+  // repair's empty slots can add to a wait.
+  localparam int unsigned CONTRACT_DECISION_DELAY = 13;
+  localparam int unsigned MAX_DECISION_DELAY = 18;
   localparam int unsigned INDEX_LIMIT = 1 << HW_INDEX_W;
   localparam int ANY = -1;
 
@@ -53,6 +59,12 @@ module tb_lve_port_ctrl;
   lve_decision_t us_dec;
   logic init_done;
   logic zeroizing;
+  lve_scrub_cfg_t scrub_cfg;
+  lve_ecc_inject_t inject;
+  logic inject_done;
+  logic ecc_valid;
+  lve_ecc_ev_t ecc;
+  logic scrub_pass;
 
   lve_port_ctrl #(
       .CFG(CFG)
@@ -76,7 +88,13 @@ module tb_lve_port_ctrl;
       .us_dec_valid_o(us_dec_valid),
       .us_dec_o      (us_dec),
       .init_done_o   (init_done),
-      .zeroizing_o   (zeroizing)
+      .zeroizing_o   (zeroizing),
+      .scrub_cfg_i   (scrub_cfg),
+      .inject_i      (inject),
+      .inject_done_o (inject_done),
+      .ecc_valid_o   (ecc_valid),
+      .ecc_o         (ecc),
+      .scrub_pass_o  (scrub_pass)
   );
 
   // CHECK COUNTING
@@ -117,12 +135,62 @@ module tb_lve_port_ctrl;
   logic [FCNT_W-1:0] count_m[2];
   bit zeroizing_m;
 
+  // Stored flips per key row. The logical copy changes in merge order and
+  // decides fragments; the stored copy changes when the row is written and
+  // decides the outcome of each read.
+  localparam int unsigned KEY_ROWS = 2 * CFG.onus;
+  localparam int unsigned ROW_COUNT = KEY_ROWS + 2;
+  localparam logic [ECC_CODE_W-1:0] HALF0 = {(ECC_CODE_W / 2) {2'b01}};
+
+  typedef logic [ECC_CODE_W-1:0] code_t;
+
+  bit poisoned_m[CONTEXTS][2];
+  code_t logical_flips_m[ROW_COUNT];
+  code_t stored_flips_m[ROW_COUNT];
+
+  function automatic int row_of(int c, int s);
+    return c == BCAST ? ECC_BCAST_ROW + s : 2 * c + s;
+  endfunction
+
+  function automatic lve_ecc_state_e outcome(code_t flips);
+    int h0;
+    int h1;
+    h0 = $countones(flips & HALF0);
+    h1 = $countones(flips & ~HALF0);
+    if (h0 >= 2 || h1 >= 2) begin
+      return ECC_UNCORRECTABLE;
+    end
+    return (h0 + h1 != 0) ? ECC_CORRECTED : ECC_CLEAN;
+  endfunction
+
+  function automatic logic [1:0] flipped_halves(code_t flips);
+    return {(flips & ~HALF0) != '0, (flips & HALF0) != '0};
+  endfunction
+
+  function automatic code_t mask_of(lve_ecc_inject_t x);
+    code_t mask;
+    mask = '0;
+    if (x.flip[0] && int'(x.pos_a) < ECC_CODE_W) mask[x.pos_a] = 1'b1;
+    if (x.flip[1] && int'(x.pos_b) < ECC_CODE_W) mask[x.pos_b] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic void poison_m(int c, int s);
+    valid_m[c][s] = 0;
+    fresh_m[c][s] = 0;
+    poisoned_m[c][s] = 1;
+  endfunction
+
   function automatic void clear_keys();
+    for (int r = 0; r < ROW_COUNT; r++) begin
+      logical_flips_m[r] = '0;
+    end
     for (int c = 0; c < CONTEXTS; c++) begin
       context_m[c] = '{default: 0};
       for (int s = 0; s < 2; s++) begin
         valid_m[c][s] = 0;
         fresh_m[c][s] = 0;
+        poisoned_m[c][s] = 0;
         for (int d = 0; d < 2; d++) begin
           mark_m[c][s][d] = '{default: 0};
         end
@@ -232,6 +300,14 @@ module tb_lve_port_ctrl;
       endcase
     end
 
+    // An uncorrectable row poisons its slot and the fragment is a key error,
+    // whether this fragment or an earlier scrub read finds it.
+    if (keyed && outcome(logical_flips_m[row_of(c, s)]) == ECC_UNCORRECTABLE) begin
+      keyed = 0;
+      err = ERR_KEY;
+      poison_m(c, s);
+    end
+
     if (keyed) begin
       n = (int'(op.desc.length) + 15) / 16;
       i = int'(op.desc.offset) / 8;
@@ -294,15 +370,20 @@ module tb_lve_port_ctrl;
         end
         lazy_take(c);
         t = x.slot;
-        if (valid_m[c][t] && (t == context_m[c].ds_active || t == context_m[c].us_active)) begin
+        if ((valid_m[c][t] || poisoned_m[c][t])
+            && (t == context_m[c].ds_active || t == context_m[c].us_active)) begin
           r.result = RES_KEY_IN_USE;
         end else if (context_m[c].switch_valid && context_m[c].target == t
-                     && !(context_m[c].ds_taken && context_m[c].us_taken)) begin
+                     && !(context_m[c].ds_taken && context_m[c].us_taken)
+                     && !(poisoned_m[c][t] && !context_m[c].ds_taken
+                          && !context_m[c].us_taken)) begin
           r.result = RES_KEY_PENDING;
         end else if (grace_open(c) && t != context_m[c].us_active) begin
           r.result = RES_KEY_GRACE;
         end else begin
           key_m[c][t]   = x.key;
+          poisoned_m[c][t] = 0;
+          logical_flips_m[row_of(c, t)] = inject.armed ? mask_of(inject) : '0;
           valid_m[c][t] = 1;
           fresh_m[c][t] = 1;
           for (d = 0; d < 2; d++) begin
@@ -373,6 +454,7 @@ module tb_lve_port_ctrl;
   lve_cmd_t cmd_now;
   int want_result;
   int decisions_seen;
+  int decision_delay_max;
 
   function automatic string dir_name(int d);
     return d == 0 ? "DS" : "US";
@@ -401,6 +483,9 @@ module tb_lve_port_ctrl;
     end
     check(cycle - want.pushed <= MAX_DECISION_DELAY, $sformatf(
           "%s: decision %0d cycles after the push", tag, cycle - want.pushed));
+    if (int'(cycle - want.pushed) > decision_delay_max) begin
+      decision_delay_max = int'(cycle - want.pushed);
+    end
   endtask
 
   // Ops and commands are modelled in the order they leave the merge, which
@@ -615,11 +700,14 @@ module tb_lve_port_ctrl;
     plan[d].push_back(p);
   endfunction
 
+  // An op counts from its plan entry to its decision. The driver's valid
+  // covers the cycle in which the op moves from the plan to the lane.
   task automatic drain();
     do begin
       @(posedge clk);
-    end while (plan[0].size() != 0 || plan[1].size() != 0 || in_queue[0].size() != 0 ||
-               in_queue[1].size() != 0 || dec_queue[0].size() != 0 || dec_queue[1].size() != 0);
+    end while (plan[0].size() != 0 || plan[1].size() != 0 || ds_op_valid || us_op_valid
+               || in_queue[0].size() != 0 || in_queue[1].size() != 0 || dec_queue[0].size() != 0
+               || dec_queue[1].size() != 0);
     repeat (2) @(posedge clk);
   endtask
 
@@ -1288,12 +1376,762 @@ module tb_lve_port_ctrl;
     end
   endtask
 
+  // KEY ROW BACKDOOR
+  // Flips are placed from the negative edge, when no write of the row is
+  // under way.
+  function automatic code_t stored_row(int row);
+    if (row >= int'(KEY_ROWS)) begin
+      return dut.u_key_store.bcast_code_q[row-KEY_ROWS];
+    end
+    return {dut.u_key_store.u_check_ram.g_flops.mem_q[row],
+            dut.u_key_store.u_key_ram.g_macros.g_rows[0].g_columns[0].g_256x128.u_macro.mem[row]};
+  endfunction
+
+  task automatic flip(int row, int position);
+    code_t value;
+    value = stored_row(row);
+    value[position] = ~value[position];
+    if (row >= int'(KEY_ROWS)) begin
+      dut.u_key_store.bcast_code_q[row-KEY_ROWS] = value;
+    end else if (position >= KEY_W) begin
+      dut.u_key_store.u_check_ram.g_flops.mem_q[row] = value[ECC_CODE_W-1:KEY_W];
+    end else begin
+      dut.u_key_store.u_key_ram.g_macros.g_rows[0].g_columns[0].g_256x128.u_macro.mem[row] =
+          value[KEY_W-1:0];
+    end
+    logical_flips_m[row][position] = ~logical_flips_m[row][position];
+    stored_flips_m[row][position]  = ~stored_flips_m[row][position];
+  endtask
+
+  // READ OUTCOMES AND EVENTS
+  // Every read of a row is matched with the event output three cycles later:
+  // a corrected read of a valid slot by a fragment or the scrubber, and the
+  // first uncorrectable read of a valid slot, must each give one event.
+  typedef struct {
+    longint unsigned cycle;
+    int row;
+    lve_ecc_src_e src;
+    lve_ecc_state_e state;
+    logic [1:0] halves;
+    bit counted;
+  } read_t;
+
+  read_t reads[$];
+  longint unsigned poisoned_at[ROW_COUNT];
+  int corrected_events;
+  int uncorrectable_events;
+  int repair_writes;
+  int scrub_passes;
+  int scrub_reads;
+  int row_corrected[ROW_COUNT];
+
+  typedef struct {
+    longint unsigned cycle;
+    int row;
+  } scrub_take_t;
+
+  scrub_take_t scrub_log[$];
+
+  // A pass runs from a take of row 0 through 258 takes in row order.
+  function automatic bit full_pass(int first);
+    if (first + 258 > scrub_log.size()) begin
+      return 0;
+    end
+    for (int k = 0; k < 258; k++) begin
+      if (scrub_log[first+k].row != k) begin
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  always @(posedge clk) begin
+    read_t rd;
+    bit slot_valid;
+    int row;
+    if (!rst_n) begin
+      for (int r = 0; r < ROW_COUNT; r++) begin
+        stored_flips_m[r] = '0;
+        poisoned_at[r] = 0;
+      end
+    end else begin
+      // events of the reads three cycles back
+      while (reads.size() != 0 && reads[0].cycle + 3 < cycle) begin
+        void'(reads.pop_front());
+      end
+      if (reads.size() != 0 && reads[0].cycle + 3 == cycle) begin
+        rd = reads.pop_front();
+        check(ecc_valid == rd.counted, $sformatf(
+              "row %0d read at cycle %0d (source %0d, outcome %0d): event %0d, expected %0d", rd.row,
+              rd.cycle, rd.src, rd.state, ecc_valid, rd.counted));
+        if (ecc_valid && rd.counted) begin
+          check(int'(ecc.row) == rd.row && ecc.src == rd.src && ecc.halves == rd.halves
+                && ecc.uncorrectable == (rd.state == ECC_UNCORRECTABLE), $sformatf(
+                "row %0d event: row %0d source %0d halves %b uncorrectable %0d", rd.row, ecc.row,
+                ecc.src, ecc.halves, ecc.uncorrectable));
+        end
+      end else begin
+        check(!ecc_valid, $sformatf("event for row %0d with no read", ecc.row));
+      end
+      if (ecc_valid) begin
+        row = int'(ecc.row);
+        if (ecc.uncorrectable) begin
+          uncorrectable_events++;
+          // A scrub read can poison a slot that no fragment has read.
+          if (outcome(logical_flips_m[row]) == ECC_UNCORRECTABLE) begin
+            poison_m(row >= int'(KEY_ROWS) ? BCAST : row / 2, row % 2);
+          end
+        end else begin
+          corrected_events++;
+          row_corrected[row]++;
+        end
+      end
+
+      // writes
+      if (dut.u_key_store.write_q) begin
+        stored_flips_m[dut.u_key_store.write_row_q] = inject.armed ? mask_of(inject) : '0;
+      end
+      if (dut.u_key_store.repair_write) begin
+        row = int'(dut.u_key_store.decide_q.row);
+        check(outcome(stored_flips_m[row]) == ECC_CORRECTED, $sformatf(
+              "repair of row %0d, which holds no correctable flip", row));
+        stored_flips_m[row]  = '0;
+        logical_flips_m[row] = '0;
+        repair_writes++;
+      end
+      if (dut.sweep_q) begin
+        stored_flips_m[dut.sweep_row_q] = '0;
+        if (dut.sweep_row_q == '0) begin
+          stored_flips_m[KEY_ROWS]   = '0;
+          stored_flips_m[KEY_ROWS+1] = '0;
+        end
+      end
+
+      // reads
+      if (dut.u_key_store.read_i) begin
+        rd.cycle = cycle;
+        rd.row = int'(dut.u_key_store.read_row);
+        rd.src = dut.u_key_store.read_src_i;
+        rd.state = outcome(stored_flips_m[rd.row]);
+        rd.halves = flipped_halves(stored_flips_m[rd.row]);
+        slot_valid = dut.u_key_store.slot_valid_o[dut.u_key_store.read_slot_i];
+        rd.counted = 0;
+        if (slot_valid && rd.state == ECC_CORRECTED && rd.src != ECC_SRC_REPAIR) begin
+          rd.counted = 1;
+        end
+        if (slot_valid && rd.state == ECC_UNCORRECTABLE) begin
+          rd.counted = poisoned_at[rd.row] == 0 || cycle - poisoned_at[rd.row] > 2;
+          if (rd.counted) begin
+            poisoned_at[rd.row] = cycle;
+          end
+        end
+        reads.push_back(rd);
+      end
+
+      if (scrub_pass) begin
+        scrub_passes++;
+      end
+      if (dut.merge_scrub) begin
+        scrub_reads++;
+        scrub_log.push_back('{cycle, int'(dut.scrub_row)});
+      end
+    end
+  end
+
+  // INJECTION
+  // The register block disarms the port after a pulse.
+  int inject_dones;
+
+  always @(posedge clk) begin
+    if (rst_n && inject_done) begin
+      check(inject.armed, "injection done while not armed");
+      inject.armed <= 1'b0;
+      inject_dones++;
+    end
+  end
+
+  // MERGE WAITS
+  // A scrub read or repair counts as waiting while the scrubber offers it.
+  longint unsigned ds_pushes[$];
+  longint unsigned us_pushes[$];
+  int ds_wait_max;
+  int us_wait_max;
+  int maintenance_wait;
+  int maintenance_wait_max;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      maintenance_wait <= 0;
+    end else begin
+      if (ds_op_valid) ds_pushes.push_back(cycle);
+      if (us_op_valid) us_pushes.push_back(cycle);
+      if (ds_op_pop) ds_wait_max = max(ds_wait_max, int'(cycle - ds_pushes.pop_front()) - 1);
+      if (us_op_pop) us_wait_max = max(us_wait_max, int'(cycle - us_pushes.pop_front()) - 1);
+      if ((dut.scrub_valid || dut.repair_valid) && !dut.merge_scrub && !dut.merge_repair) begin
+        maintenance_wait <= maintenance_wait + 1;
+        maintenance_wait_max = max(maintenance_wait_max, maintenance_wait + 1);
+      end else begin
+        maintenance_wait <= 0;
+      end
+    end
+  end
+
+  function automatic int max(int a, int b);
+    return a > b ? a : b;
+  endfunction
+
+  task automatic reset_waits();
+    ds_wait_max = 0;
+    us_wait_max = 0;
+    maintenance_wait_max = 0;
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  // Waits at most `limit` cycles for an event of the row and kind.
+  task automatic wait_event(int row, bit uncorrectable, lve_ecc_src_e src, int limit, string what);
+    int waited;
+    waited = 0;
+    while (!(ecc_valid && int'(ecc.row) == row && ecc.uncorrectable == uncorrectable
+             && ecc.src == src) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < limit, $sformatf("%s: no event for row %0d within %0d cycles", what, row, limit));
+    @(negedge clk);
+  endtask
+
+  task automatic scrub(bit enable, int interval = SCRUB_INTERVAL_RESET);
+    @(negedge clk);
+    scrub_cfg.enable   = enable;
+    scrub_cfg.interval = SCRUB_INTERVAL_W'(interval);
+  endtask
+
+  task automatic arm(int pos_a, int pos_b, bit flip_a, bit flip_b);
+    @(negedge clk);
+    inject.armed = 1'b1;
+    inject.pos_a = ECC_POS_W'(pos_a);
+    inject.pos_b = ECC_POS_W'(pos_b);
+    inject.flip  = {flip_b, flip_a};
+  endtask
+
+  function automatic int pid_of(int onu);
+    return 'h1300 + onu;
+  endfunction
+
+  task automatic keyed_onu(int onu, int generation);
+    insert(pid_of(onu), onu, 0, 1);
+    load(onu, 0, RES_OK, 0, generation);
+  endtask
+
+  // One DS and one US fragment of the ONU in frame f, each from a new offset.
+  int ecc_offset;
+
+  task automatic traffic(int onu, longint unsigned f, int ds_want = ANY, int us_want = ANY,
+                         int us_slot = -1);
+    frag(0, pid_of(onu), f, ecc_offset, 16, 0, 0, ERR_NONE, ds_want);
+    frag(1, pid_of(onu), f, ecc_offset, 16,
+         (us_slot < 0 ? int'(context_m[onu].us_active) : us_slot) + 1, onu, ERR_NONE, us_want);
+    ecc_offset += 16;
+  endtask
+
+  // SINGLE AND DOUBLE FLIPS
+  // Each flip is read by fragments, counted and repaired, in the key RAM
+  // columns, the check columns and the broadcast flops of both halves.
+  task automatic ecc_flips();
+    int positions[8] = '{10, 77, 130, 143, 4, 9, 128, 131};
+    longint unsigned f;
+    int row;
+    int count_then;
+    code_t clean;
+    scrub(0);
+    f = 2000;
+    frames(f);
+    ecc_offset = 0;
+    keyed_onu(30, 20);
+    drain();
+    row = row_of(30, 0);
+    for (int k = 0; k < 6; k++) begin
+      clean = stored_row(row);
+      count_then = row_corrected[row];
+      if (k < 4) begin
+        flip(row, positions[k]);
+      end else begin
+        // one flip in each half
+        flip(row, positions[2*k-4]);
+        flip(row, positions[2*k-3]);
+      end
+      traffic(30, f, ERR_NONE, ERR_NONE);
+      drain();
+      wait_cycles(8);
+      check(stored_row(row) == clean, $sformatf("row %0d not repaired after flip set %0d", row, k));
+      check(row_corrected[row] - count_then >= 1 && row_corrected[row] - count_then <= 2, $sformatf(
+            "row %0d: %0d corrected events for two reads", row, row_corrected[row] - count_then));
+    end
+
+    // broadcast rows, both halves
+    row = row_of(BCAST, int'(context_m[BCAST].ds_active));
+    for (int k = 0; k < 2; k++) begin
+      clean = stored_row(row);
+      flip(row, k == 0 ? 3 : 140);
+      frag(0, PID_BCAST, f, ecc_offset, 16, 0, 0, ERR_NONE, ERR_NONE, ACT_CRYPT);
+      ecc_offset += 16;
+      drain();
+      wait_cycles(8);
+      check(stored_row(row) == clean, $sformatf("broadcast row %0d not repaired", row));
+    end
+  endtask
+
+  // A poisoned active slot is refused as in use and recovered by a switch.
+  task automatic ecc_poisoning();
+    longint unsigned f;
+    int row;
+    int count_then;
+    f = 2010;
+    frames(f);
+    keyed_onu(31, 22);
+    keyed_onu(32, 22);
+    drain();
+
+    // two flips in half 0 of the key columns
+    row = row_of(31, 0);
+    count_then = uncorrectable_events;
+    flip(row, 20);
+    flip(row, 22);
+    traffic(31, f, ERR_KEY, ERR_KEY);
+    traffic(31, f, ERR_KEY, ERR_KEY);
+    drain();
+    check(uncorrectable_events - count_then == 1, $sformatf(
+          "ONU 31: %0d uncorrectable events for one poisoned slot", uncorrectable_events - count_then));
+    check(poisoned_m[31][0] && dut.u_key_store.poisoned_q[31][0]
+          && !dut.u_key_store.valid_q[31][0], "ONU 31 slot A not poisoned");
+    load(31, 0, RES_KEY_IN_USE, 0, 23);
+    announce(31, 0, f + 10, 1, RES_SW_ACTIVE);
+
+    // recovery: load slot B and switch to it
+    load(31, 1, RES_OK, 0, 23);
+    announce(31, 1, f + 2, 0, RES_OK);
+    frames(f + 2);
+    traffic(31, f + 2, ERR_NONE, ERR_NONE, 1);
+    frames(f + 4);
+    drain();
+    load(31, 0, RES_OK, 0, 24);
+
+    // two flips in half 1 of the check columns, with US dropping key errors
+    us_policy[ERR_KEY] = 1'b1;
+    row = row_of(32, 0);
+    flip(row, 129);
+    flip(row, 131);
+    traffic(32, f + 4, ERR_KEY, ERR_KEY);
+    drain();
+    us_policy[ERR_KEY] = 1'b0;
+    load(32, 0, RES_KEY_IN_USE, 0, 23);
+
+    // two flips in different halves are corrected
+    row = row_of(31, 1);
+    flip(row, 100);
+    flip(row, 101);
+    traffic(31, f + 4, ERR_NONE, ERR_NONE);
+    drain();
+    wait_cycles(8);
+    check(outcome(stored_flips_m[row]) == ECC_CLEAN, "ONU 31 slot B not repaired");
+
+    // broadcast slot B, two flips in half 1
+    load(0, 1, ANY, 1, 25);
+    row = row_of(BCAST, 1);
+    flip(row, 1);
+    flip(row, 3);
+    scrub(1, 1);
+    wait_event(row, 1, ECC_SRC_SCRUB, 5000, "broadcast slot B");
+    scrub(0);
+    check(poisoned_m[BCAST][1] && dut.u_key_store.bcast_poisoned_q[1], "broadcast B not poisoned");
+    announce(0, 1, f + 20, 1, RES_SW_EMPTY, 1);
+  endtask
+
+  // A poisoned switch target is reloaded before F and carries the switch.
+  task automatic ecc_poisoned_target();
+    longint unsigned f;
+    int row;
+    f = 2030;
+    frames(f);
+    keyed_onu(33, 26);
+    keyed_onu(34, 26);
+    load(33, 1, RES_OK, 0, 26);
+    load(34, 1, RES_OK, 0, 26);
+    announce(33, 1, f + 5, 1, RES_OK);
+    drain();
+    load(33, 1, RES_KEY_PENDING, 0, 27);
+
+    row = row_of(33, 1);
+    flip(row, 60);
+    flip(row, 62);
+    row = row_of(34, 1);
+    flip(row, 61);
+    flip(row, 63);
+    scrub(1, 1);
+    wait_event(row_of(33, 1), 1, ECC_SRC_SCRUB, 5000, "ONU 33 slot B");
+    wait_event(row_of(34, 1), 1, ECC_SRC_SCRUB, 5000, "ONU 34 slot B");
+    scrub(0);
+    announce(34, 1, f + 5, 1, RES_SW_EMPTY);
+    load(33, 1, RES_OK, 0, 28);
+    frames(f + 5);
+    traffic(33, f + 5, ERR_NONE, ERR_NONE, 1);
+    drain();
+    check(context_m[33].ds_active && context_m[33].us_active, "ONU 33 did not switch to slot B");
+  endtask
+
+  // A load that follows a corrected scrub read of its row cancels the repair,
+  // so the flip injected into the new row stays until it is read. The load
+  // enters right behind the scrub read, while the repair waits behind full
+  // lanes, and three cycles behind the scrub read, so that the repair is
+  // requested as the load reaches its check.
+  task automatic ecc_repair_race();
+    longint unsigned f;
+    int row;
+    int count_then;
+    f = 2040;
+    frames(f);
+    drain();
+    for (int variant = 0; variant < 3; variant++) begin
+      keyed_onu(35 + variant, 29);
+      load(35 + variant, 1, RES_OK, 0, 29);
+      drain();
+      row = row_of(35 + variant, 1);
+      flip(row, 70 + variant);
+      arm(40 + variant, 0, 1, 0);
+      count_then = repair_writes;
+      scrub(1, 1);
+      do begin
+        @(posedge clk);
+      end while (!(dut.merge_scrub && int'(dut.scrub_row) == row));
+      if (variant == 0) begin
+        fork
+          load(35, 1, RES_OK, 0, 30);
+          begin
+            @(negedge clk);
+            scrub_cfg.enable = 1'b0;
+          end
+        join
+      end else if (variant == 2) begin
+        @(negedge clk);
+        scrub_cfg.enable = 1'b0;
+        @(negedge clk);
+        load(37, 1, RES_OK, 0, 30);
+      end else begin
+        @(negedge clk);
+        scrub_cfg.enable = 1'b0;
+        us_full_rate = 1;
+        for (int k = 0; k < 12; k++) begin
+          frag(0, PID_CLEAR, f, 8 * k, 8, 0, 0);
+          frag(1, PID_CLEAR, f, 8 * k, 8, 0, 3);
+        end
+        repeat (3) @(negedge clk);
+        load(36, 1, RES_OK, 0, 30);
+      end
+      drain();
+      us_full_rate = 0;
+      check(repair_writes == count_then, $sformatf("variant %0d: the repair was not cancelled",
+                                               variant));
+      check(outcome(stored_flips_m[row]) == ECC_CORRECTED, $sformatf(
+            "variant %0d: injected flip lost", variant));
+      scrub(1, 1);
+      wait_event(row, 0, ECC_SRC_SCRUB, 5000, "injected flip");
+      scrub(0);
+      drain();
+      wait_cycles(8);
+      check(outcome(stored_flips_m[row]) == ECC_CLEAN, "injected flip not repaired");
+    end
+  endtask
+
+  // A repair that finds its row clean writes nothing, and one that finds a
+  // second flip in the half poisons the slot. The repair waits behind full
+  // lanes while the row changes under it.
+  task automatic ecc_repair_outcomes();
+    longint unsigned f;
+    int row;
+    int count_then;
+    f = 2045;
+    frames(f);
+    keyed_onu(38, 29);
+    keyed_onu(39, 29);
+    drain();
+    for (int onu = 38; onu < 40; onu++) begin
+      row = row_of(onu, 0);
+      flip(row, 10);
+      us_full_rate = 1;
+      for (int k = 0; k < 40; k++) begin
+        if (k == 2) begin
+          frag(0, pid_of(onu), f, 0, 16, 0, 0, ERR_NONE, ERR_NONE, ACT_CRYPT);
+        end
+        frag(0, PID_CLEAR, f, 8 * k, 8, 0, 0);
+        frag(1, PID_CLEAR, f, 8 * k, 8, 0, 3);
+      end
+      count_then = repair_writes;
+      wait_event(row, 0, ECC_SRC_FRAG, 200, "read ahead of the repair");
+      check(dut.u_scrub.state_q == 2'd2, "repair not waiting");
+      flip(row, onu == 38 ? 12 : 10);
+      drain();
+      us_full_rate = 0;
+      wait_cycles(16);
+      check(repair_writes == count_then, $sformatf("ONU %0d: repair wrote its row", onu));
+      if (onu == 38) begin
+        check(poisoned_m[38][0] && dut.u_key_store.poisoned_q[38][0],
+              "repair of an uncorrectable row did not poison the slot");
+      end else begin
+        check(valid_m[39][0] && outcome(stored_flips_m[row]) == ECC_CLEAN,
+              "repair of a clean row changed the slot");
+      end
+    end
+  endtask
+
+  // Key loads into idle lanes with a scrub read due every cycle. Every
+  // load's key must be used by the fragments behind it.
+  task automatic ecc_load_bubbles();
+    longint unsigned f;
+    int count_then;
+    f = 2050;
+    frames(f);
+    drain();
+    count_then = uncorrectable_events;
+    scrub(1, 1);
+    for (int onu = 40; onu < 60; onu++) begin
+      insert(pid_of(onu), onu, 0, 1);
+      load(onu, 0, RES_OK, 0, 31);
+      traffic(onu, f, ERR_NONE, ERR_NONE);
+    end
+    drain();
+    scrub(0);
+    check(uncorrectable_events == count_then, "uncorrectable reads behind key loads");
+  endtask
+
+  // Repairs of rows that fragments read, back to back with fragments of
+  // other slots, must poison nothing.
+  task automatic ecc_repairs_under_traffic();
+    longint unsigned f;
+    int count_then;
+    int passes_then;
+    f = 2060;
+    frames(f);
+    drain();
+    count_then = uncorrectable_events;
+    reset_waits();
+    scrub(1, 1);
+    for (int round = 0; round < 6; round++) begin
+      for (int onu = 40; onu < 50; onu++) begin
+        if (outcome(stored_flips_m[row_of(onu, 0)]) == ECC_CLEAN) begin
+          flip(row_of(onu, 0), $urandom_range(ECC_CODE_W - 1));
+        end
+      end
+      for (int k = 0; k < 40; k++) begin
+        traffic(40 + $urandom_range(19), f, ERR_NONE, ERR_NONE);
+        frag(0, PID_CLEAR, f, 8 * k, 8, 0, 0, ERR_NONE, ERR_NONE, ACT_CLEAR);
+      end
+      drain();
+    end
+    passes_then = scrub_passes;
+    while (scrub_passes < passes_then + 2) @(negedge clk);
+    scrub(0);
+    check(uncorrectable_events == count_then, "false poisoning under repairs");
+    for (int onu = 40; onu < 50; onu++) begin
+      check(outcome(stored_flips_m[row_of(onu, 0)]) == ECC_CLEAN, $sformatf(
+            "ONU %0d: flip left after two passes", onu));
+    end
+    $display("repairs under traffic: %0d repairs, merge waits DS %0d US %0d, maintenance %0d",
+             repair_writes, ds_wait_max, us_wait_max, maintenance_wait_max);
+  endtask
+
+  // SCRUB PASSES
+  // With idle lanes a pass of 258 rows takes 258 N cycles for N of 7 and up.
+  // A scrub read holds the repair slot until it has been checked, 7 cycles,
+  // so a smaller N gives 7 cycles a row.
+  task automatic ecc_scrub_timing();
+    int intervals[3] = '{1, 9, 20};
+    int first;
+    int passes;
+    longint unsigned length;
+    int expected;
+    drain();
+    foreach (intervals[i]) begin
+      scrub(1, intervals[i]);
+      scrub_log.delete();
+      passes = scrub_passes;
+      // skip the pass under way, then time two whole ones
+      while (scrub_passes < passes + 3) @(negedge clk);
+      first = 0;
+      while (first < scrub_log.size() && scrub_log[first].row != 0) first++;
+      expected = 258 * (intervals[i] < 7 ? 7 : intervals[i]);
+      check(full_pass(first) && full_pass(first + 258), $sformatf(
+            "scrub interval %0d: takes out of row order", intervals[i]));
+      if (full_pass(first) && full_pass(first + 258)) begin
+        length = scrub_log[first+258].cycle - scrub_log[first].cycle;
+        $display("scrub interval %0d: pass of 258 reads in %0d cycles", intervals[i], length);
+        check(length == expected, $sformatf(
+              "scrub interval %0d: pass of %0d cycles, expected %0d", intervals[i], length,
+              expected));
+      end
+    end
+    scrub(0);
+  endtask
+
+  // A zeroize while a repair waits behind full lanes drops it, and the next
+  // pass starts at row 0 once the sweep has ended.
+  task automatic ecc_zeroize_in_pass();
+    int row;
+    int count_then;
+    int reads;
+    int passes;
+    longint unsigned f;
+    f = 2070;
+    frames(f);
+    drain();
+    scrub(1, 1);
+    while (dut.scrub_row < 100) @(negedge clk);
+    row = int'(dut.scrub_row) + 3;
+    while (!valid_m[row/2][row%2]) row++;
+    flip(row, 5);
+    do begin
+      @(posedge clk);
+    end while (!(dut.merge_scrub && int'(dut.scrub_row) == row));
+    @(negedge clk);
+    us_full_rate = 1;
+    for (int k = 0; k < 12; k++) begin
+      frag(0, PID_CLEAR, f, 8 * k, 8, 0, 0);
+      frag(1, PID_CLEAR, f, 8 * k, 8, 0, 3);
+    end
+    repeat (4) @(negedge clk);
+    count_then = repair_writes;
+    fork
+      command(CMD_ZEROIZE, RES_OK);
+      begin
+        bit pending;
+        pending = 0;
+        while (!zeroizing) begin
+          pending |= dut.u_scrub.state_q == 2'd2;
+          @(negedge clk);
+        end
+        check(pending, "no repair was pending before the zeroize");
+        check(!dut.repair_valid && !dut.scrub_valid, "scrubber active in the sweep");
+        reads = scrub_reads;
+        while (zeroizing) @(negedge clk);
+        check(scrub_reads == reads, "scrub reads during the sweep");
+        scrub_log.delete();
+        passes = scrub_passes;
+        while (scrub_passes == passes) @(negedge clk);
+        check(full_pass(0), $sformatf("first pass after the sweep: %0d takes from row %0d",
+                                      scrub_log.size(), scrub_log.size() ? scrub_log[0].row : -1));
+      end
+    join
+    drain();
+    us_full_rate = 0;
+    scrub(0);
+    check(repair_writes == count_then, "a repair was written after the zeroize");
+    check(outcome(stored_flips_m[row]) == ECC_CLEAN, "sweep left a flip");
+  endtask
+
+  // Injection on a key load: one flip, one flip named twice, a position past
+  // the row, a double flip, a refused load that stays armed and a zeroize
+  // that disarms.
+  task automatic ecc_injection();
+    longint unsigned f;
+    int row;
+    int dones;
+    f = 2080;
+    frames(f);
+    keyed_onu(61, 32);
+    keyed_onu(62, 32);
+    keyed_onu(63, 32);
+    keyed_onu(64, 32);
+    drain();
+    dones = inject_dones;
+
+    arm(5, 0, 1, 0);
+    load(61, 1, RES_OK, 0, 33);
+    announce(61, 1, f + 2, 0, RES_OK);
+    arm(7, 7, 1, 1);
+    load(62, 1, RES_OK, 0, 33);
+    announce(62, 1, f + 2, 0, RES_OK);
+    arm(200, 201, 1, 1);
+    load(63, 1, RES_OK, 0, 33);
+    announce(63, 1, f + 2, 0, RES_OK);
+    arm(2, 4, 1, 1);
+    load(64, 1, RES_OK, 0, 33);
+    announce(64, 1, f + 2, 0, RES_OK);
+    check(inject_dones - dones == 4, $sformatf("%0d injections done for 4 loads",
+                                               inject_dones - dones));
+    check(outcome(stored_flips_m[row_of(61, 1)]) == ECC_CORRECTED
+          && outcome(stored_flips_m[row_of(62, 1)]) == ECC_CORRECTED
+          && outcome(stored_flips_m[row_of(63, 1)]) == ECC_CLEAN
+          && outcome(stored_flips_m[row_of(64, 1)]) == ECC_UNCORRECTABLE, "injected rows");
+    frames(f + 2);
+    traffic(61, f + 2, ERR_NONE, ERR_NONE, 1);
+    traffic(62, f + 2, ERR_NONE, ERR_NONE, 1);
+    traffic(63, f + 2, ERR_NONE, ERR_NONE, 1);
+    traffic(64, f + 2, ERR_KEY, ERR_KEY, 1);
+    drain();
+
+    arm(9, 0, 1, 0);
+    load(61, 1, RES_KEY_IN_USE, 0, 34);
+    check(inject.armed, "a refused load disarmed the injection");
+    command(CMD_ZEROIZE, RES_OK);
+    check(!inject.armed, "zeroize left the injection armed");
+  endtask
+
+  // MERGE WAIT BOUND
+  // Traffic at the contract's rates on both lanes, fragments that keep
+  // finding single flips, and the scrubber at interval 1. A key load is
+  // merged now and then. The waits are measured from the cycle an op could
+  // first leave its queue.
+  task automatic ecc_merge_waits();
+    longint unsigned f;
+    int delay_then;
+    f = 2090;
+    frames(f);
+    for (int onu = 70; onu < 78; onu++) begin
+      insert(pid_of(onu), onu, 0, 1);
+      load(onu, 0, RES_OK, 0, 35);
+    end
+    drain();
+    ecc_offset = 0;
+    reset_waits();
+    delay_then = decision_delay_max;
+    decision_delay_max = 0;
+    scrub(1, 1);
+    for (int k = 0; k < 400; k++) begin
+      if (k % 8 == 0 && outcome(stored_flips_m[row_of(70 + (k / 8) % 8, 0)]) == ECC_CLEAN) begin
+        flip(row_of(70 + (k / 8) % 8, 0), $urandom_range(ECC_CODE_W - 1));
+      end
+      traffic(70 + $urandom_range(7), f, ERR_NONE, ERR_NONE);
+      frag(0, PID_CLEAR, f, 8 * k, 8, 0, 0, ERR_NONE, ERR_NONE, ACT_CLEAR);
+      if (k % 50 == 25) begin
+        load(78 + k / 50, 0, RES_OK, 0, 36);
+      end
+      while (plan[0].size() > 2) @(negedge clk);
+    end
+    drain();
+    scrub(0);
+    $display("merge waits at the contract's rates: DS %0d, US %0d, scrub read or repair %0d",
+             ds_wait_max, us_wait_max, maintenance_wait_max);
+    $display("decisions at the contract's rates: at most %0d cycles after the push",
+             decision_delay_max);
+    check(decision_delay_max <= CONTRACT_DECISION_DELAY, $sformatf(
+          "decision %0d cycles after the push at the contract's rates", decision_delay_max));
+    decision_delay_max = max(decision_delay_max, delay_then);
+    check(ds_wait_max <= 5 && us_wait_max <= 2, $sformatf(
+          "merge wait DS %0d US %0d, bound 5 and 2", ds_wait_max, us_wait_max));
+    check(maintenance_wait_max <= 64, $sformatf("scrub read or repair waited %0d cycles",
+                                          maintenance_wait_max));
+  endtask
+
   // MAIN
   initial begin
     passed = 0;
     failed = 0;
     cycle = 0;
     decisions_seen = 0;
+    decision_delay_max = 0;
     record_next[0] = '0;
     record_next[1] = '0;
     cmd_valid = 1'b0;
@@ -1302,8 +2140,18 @@ module tb_lve_port_ctrl;
     zeroizing_m = 0;
     us_full_rate = 0;
     move_watch = 0;
+    corrected_events = 0;
+    uncorrectable_events = 0;
+    repair_writes = 0;
+    scrub_passes = 0;
+    scrub_reads = 0;
+    inject_dones = 0;
+    row_corrected = '{default: 0};
+    reset_waits();
     count_valid_m = '{0, 0};
     clear_keys();
+    scrub_cfg = '{enable: 1'b1, interval: SCRUB_INTERVAL_W'(SCRUB_INTERVAL_RESET)};
+    inject = '0;
     us_policy = '0;
     us_policy[ERR_BURST] = 1'b1;
     us_policy[ERR_FRAME] = 1'b1;
@@ -1334,9 +2182,22 @@ module tb_lve_port_ctrl;
     commands_at_full_rate();
     takes_then_restart();
     port_moves();
+    ecc_flips();
+    ecc_poisoning();
+    ecc_poisoned_target();
+    ecc_repair_race();
+    ecc_repair_outcomes();
+    ecc_load_bubbles();
+    ecc_repairs_under_traffic();
+    ecc_scrub_timing();
+    ecc_zeroize_in_pass();
+    ecc_injection();
+    ecc_merge_waits();
     drain();
     check(rsp_queue.size() == 0, "responses missing");
     check(decisions_seen > 1000, $sformatf("only %0d decisions", decisions_seen));
+    $display("%0d decisions, at most %0d cycles after the push", decisions_seen,
+             decision_delay_max);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "port control test failed");
