@@ -396,9 +396,10 @@ corrected      one flipped bit in one or both halves, none with two
 uncorrectable  two flipped bits in at least one half
 =============  ==============================================================
 
-A fragment whose key read is clean or corrected is handled as before, with
-the corrected key. Its output is the same as without the flip. A fragment
-whose key read is uncorrectable never uses the key. It is a key error, so DS
+A fragment reads its key row when it has passed the checks before key
+selection and names a valid slot that it may use. A fragment whose key read
+is clean or corrected is handled as before, with the corrected key. Its output is the same as without the flip. A fragment
+whose key read is uncorrectable never uses the key. It is a key error whatever the reuse guard finds, so DS
 drops it and US flags or drops it by the key class's policy bit, and the slot
 is poisoned.
 
@@ -416,7 +417,8 @@ Scrubbing and repair
 Each port has a scrubber that reads its 258 rows in turn, from row 0 to row
 257, and counts a pass when it has read row 257. A scrub read becomes due
 ``N`` cycles after the previous one entered the port's merge, where ``N`` is
-ECC_CTRL.interval (0 acts as 1). A due scrub read enters at the first merge
+ECC_CTRL.interval (0 acts as 1), and not before the previous scrub read has
+been checked, 7 cycles after it entered. A due scrub read enters at the first merge
 cycle that no fragment, mark, command or repair takes and that is not a
 bubble behind a key write, so it never delays traffic. The scrubber stops
 while ECC_CTRL.enable is clear and resumes at the next row when it is set.
@@ -427,8 +429,8 @@ A scrub read of a slot that is not valid counts nothing and changes nothing.
 
 A repair rewrites one row with its corrected codeword. A corrected read by a
 fragment or the scrubber requests the repair of its row. Each port holds one
-pending repair, and a request that finds one pending is dropped, because the
-scrubber finds the row again. While a repair is pending the scrubber issues
+pending repair, and a request that finds one pending, or a scrub read in
+flight, is dropped, because the scrubber finds the row again. While a repair is pending the scrubber issues
 no read. A pending repair enters at the first free merge cycle, ahead of a
 due scrub read. It reads the row again and writes the corrected codeword when
 the read is corrected, writes nothing when it is clean, and poisons the slot
@@ -436,10 +438,10 @@ when it is uncorrectable. A repair's own read is counted only when it is
 uncorrectable. A key load of a row cancels a repair of that row requested by
 a read ordered before the load, so a repair never rewrites a newer key.
 
-Under the rate contract a due scrub read or a pending repair waits at most 64
-cycles for its merge cycle, so a pass takes at most ``258 * (N + 64)`` cycles
-when no repair is requested, and at most ``258 * (N + 128)`` cycles
-otherwise. Scrub reads and repairs do not change the 48-cycle latency.
+Under the rate contract a due scrub read or a pending repair waits at most 80
+cycles for its merge cycle, so a pass takes at least ``258 * max(N, 7)``
+cycles and at most ``258 * (max(N, 7) + 80)`` cycles when no repair is
+requested, and at most ``258 * (max(N, 7) + 160)`` cycles otherwise. Scrub reads and repairs do not change the 48-cycle latency.
 
 During a zeroize sweep, and during the clearing sweep out of reset, the
 scrubber and repairs are idle. A zeroize drops the pending repair, and the
@@ -463,8 +465,12 @@ rows of valid slots of one port hold a correctable error at time ``t0``, with
 no new flip after ``t0``. Once SCRUB_PASSES has moved on by two from its
 value at ``t0``, none of these rows holds an error, and the corrected count
 has grown by at least ``k`` and at most ``k`` plus the number of fragments
-that read these rows in between. A row with two flips in one half is poisoned
-by the first read of its valid slot, and counted once.
+that read these rows in between. The bounds hold when all flips of one row
+are placed in one cycle, or when SCRUB_PASSES moves on by two between them. A
+row with two flips in one half is poisoned by the first read of its valid
+slot, and counted once. The uncorrectable count is defined once
+SCRUB_PASSES has moved on by two after the row was written, because a load or
+zeroize that rewrites such a row before any read leaves it uncounted.
 
 Whether a command that names a slot with an uncorrectable row is judged
 before or after the scrubber poisons the slot is also free: an announcement
@@ -553,7 +559,7 @@ offset  name             type  fields
 0x020   IRQ_STATUS       W1C   [11:1] a fragment was counted in class 1 to 11, [12] self-test failed,
                                [13] command done, [14] a key read was corrected, [15] a key slot
                                was poisoned
-0x024   IRQ_ENABLE       RW    [15:1], irq_o = OR of IRQ_STATUS and IRQ_ENABLE
+0x024   IRQ_ENABLE       RW    [15:1], irq_o is high while a bit is set in IRQ_STATUS and IRQ_ENABLE
 0x030   CMD              WO    [3:0] opcode, [10:8] port; the write starts the command
 0x034   CMD_STATUS       RO    [0] busy, [1] done, [11:8] result
 0x038   CMD_PORT_ID      RW    [15:0]
@@ -576,8 +582,7 @@ offset  name             type  fields
 0x0B0   CNT_BYTES_HI     RO    [15:0] bytes [47:32]
 0x0C0   ECC_CTRL         RW    [0] scrub enable, reset 1; [31:16] scrub interval in cycles, reset 1024
 0x0C4   ECC_INJECT       RW    [7:0] position A, [15:8] position B, [16] flip A, [17] flip B,
-                               [26:24] port, [31] armed (write 1 to arm; cleared as under error
-                               injection), reset 0
+                               [26:24] port, [31] armed, reset 0
 0x100   ECC_CORR(p)      RO    at 0x100 + 16p: corrected count of port p, saturating, reset 0
 0x104   ECC_UNCORR(p)    RO    at 0x104 + 16p: uncorrectable count of port p, saturating, reset 0
 0x108   ECC_LAST(p)      RO    at 0x108 + 16p: last counted event: [8:0] row, [9] half 0 had an error,
@@ -595,7 +600,20 @@ that needs a clean boundary changes the policy while the US inputs are idle.
 A KEY write without PPROT[0] set (privileged) and PPROT[1] clear (secure)
 ends with PSLVERR. The key registers clear when a key load completes. Pipeline
 counters of absent pipelines read zero, and so do the ECC registers of absent
-ports. ECC_INJECT naming an absent port arms nothing.
+ports. The per-port ECC registers are mapped for ports 0 to 7 (0x100 to
+0x17C), and the addresses from 0x180 up are unmapped.
+
+A write to ECC_INJECT replaces all of its fields. A write with [31] set arms
+the port it names, and a write with [31] clear disarms. A write that names an
+absent port arms nothing, so [31] reads 0 while the other fields read back as
+written. The armed port clears [31] as described under error injection. A
+write in the cycle of that clearing is kept, because the load or zeroize that
+cleared it was judged against the setting before the write.
+
+A counted event of any port sets IRQ_STATUS[14] when it is a corrected read
+and [15] when it is a poisoning. A read of ECC_CORR, ECC_UNCORR, ECC_LAST or
+SCRUB_PASSES returns the value held in the cycle of its setup phase, so an
+event counted in the cycle of the access phase shows at the next read.
 
 Statistics
 ~~~~~~~~~~

@@ -5,7 +5,7 @@
 #define LVE_ID                        0x000u
 #define LVE_ID_VALUE                  0x4C564530u
 #define LVE_VERSION                   0x004u
-#define LVE_VERSION_VALUE             0x00010000u
+#define LVE_VERSION_VALUE             0x00010100u
 
 #define LVE_CONFIG                    0x008u
 #define LVE_CONFIG_PORTS_SHIFT        0u
@@ -42,7 +42,9 @@
 #define LVE_IRQ_CLASS_MASK            0x00000FFEu
 #define LVE_IRQ_SELFTEST_FAILED       (1u << 12)
 #define LVE_IRQ_CMD_DONE              (1u << 13)
-#define LVE_IRQ_MASK                  0x00003FFEu
+#define LVE_IRQ_ECC_CORRECTED         (1u << 14)
+#define LVE_IRQ_ECC_POISONED          (1u << 15)
+#define LVE_IRQ_MASK                  0x0000FFFEu
 
 /* COMMANDS */
 #define LVE_CMD                       0x030u
@@ -112,6 +114,54 @@
 #define LVE_PD(port, dir)             (2u * (port) + (dir))
 #define LVE_DIR_DS                    0u
 #define LVE_DIR_US                    1u
+
+/* KEY STORE PROTECTION */
+#define LVE_ECC_CTRL                  0x0C0u
+#define LVE_ECC_CTRL_ENABLE           (1u << 0)
+#define LVE_ECC_CTRL_INTERVAL_SHIFT   16u
+#define LVE_ECC_CTRL_INTERVAL_MASK    0xFFFF0000u
+#define LVE_ECC_CTRL_INTERVAL_RESET   1024u
+#define LVE_ECC_CTRL_RESET            0x04000001u
+
+#define LVE_ECC_INJECT                0x0C4u
+#define LVE_ECC_INJECT_POS_A_SHIFT    0u
+#define LVE_ECC_INJECT_POS_A_MASK     0x000000FFu
+#define LVE_ECC_INJECT_POS_B_SHIFT    8u
+#define LVE_ECC_INJECT_POS_B_MASK     0x0000FF00u
+#define LVE_ECC_INJECT_FLIP_A         (1u << 16)
+#define LVE_ECC_INJECT_FLIP_B         (1u << 17)
+#define LVE_ECC_INJECT_PORT_SHIFT     24u
+#define LVE_ECC_INJECT_PORT_MASK      0x07000000u
+#define LVE_ECC_INJECT_ARMED          (1u << 31)
+
+#define LVE_ECC_STRIDE                16u
+#define LVE_ECC_CORR(p)               (0x100u + LVE_ECC_STRIDE * (p))
+#define LVE_ECC_UNCORR(p)             (0x104u + LVE_ECC_STRIDE * (p))
+#define LVE_ECC_LAST(p)               (0x108u + LVE_ECC_STRIDE * (p))
+#define LVE_SCRUB_PASSES(p)           (0x10Cu + LVE_ECC_STRIDE * (p))
+#define LVE_ECC_COUNT_MAX             0xFFFFFFFFu
+
+#define LVE_ECC_LAST_ROW_SHIFT        0u
+#define LVE_ECC_LAST_ROW_MASK         0x000001FFu
+#define LVE_ECC_LAST_HALVES_SHIFT     9u
+#define LVE_ECC_LAST_HALVES_MASK      0x00000600u
+#define LVE_ECC_LAST_HALF0            (1u << 9)
+#define LVE_ECC_LAST_HALF1            (1u << 10)
+#define LVE_ECC_LAST_UNCORRECTABLE    (1u << 12)
+#define LVE_ECC_LAST_SOURCE_SHIFT     13u
+#define LVE_ECC_LAST_SOURCE_MASK      0x00006000u
+#define LVE_ECC_LAST_RECORDED         (1u << 31)
+
+#define LVE_ECC_SRC_FRAGMENT          0u
+#define LVE_ECC_SRC_SCRUB             1u
+#define LVE_ECC_SRC_REPAIR            2u
+
+/* Stored rows: ONU n slot s is row 2n + s, broadcast slot s is row 256 + s. A row holds
+   positions 0 to 143, the even ones in half 0 and the odd ones in half 1. */
+#define LVE_ECC_ROWS                  258u
+#define LVE_ECC_BCAST_ROW             256u
+#define LVE_ECC_ROW(onu, slot)        (2u * (onu) + (slot))
+#define LVE_ECC_POSITIONS             144u
 
 /* OPCODES */
 #define LVE_OP_INSERT                 1u

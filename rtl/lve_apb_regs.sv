@@ -6,38 +6,44 @@ module lve_apb_regs
     localparam int unsigned PORT_SEL_W = 3,
     localparam int unsigned CLS_W = $bits(lve_err_e)
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           psel_i,
-    input  logic                           penable_i,
-    input  logic                           pwrite_i,
-    input  logic         [           11:0] paddr_i,
-    input  logic         [           31:0] pwdata_i,
-    input  logic         [            3:0] pstrb_i,
-    input  logic         [            2:0] pprot_i,
-    output logic         [           31:0] prdata_o,
-    output logic                           pready_o,
-    output logic                           pslverr_o,
-    input  logic                           ready_i,
-    input  logic                           selftest_done_i,
-    input  logic                           selftest_fail_i,
-    input  logic                           zeroizing_i,
-    output logic         [FRAME_LEN_W-1:0] frame_len_ds_o,
-    output logic         [FRAME_LEN_W-1:0] frame_len_us_o,
-    output logic         [NUM_CLASSES-1:0] us_policy_o,
-    output logic         [  CFG.ports-1:0] cmd_valid_o,
-    output lve_cmd_t                       cmd_o,
-    input  logic         [  CFG.ports-1:0] cmd_ready_i,
-    input  logic         [  CFG.ports-1:0] rsp_valid_i,
-    input  lve_cmd_rsp_t                   rsp_i          [    CFG.ports],
-    input  logic         [     STAT_W-1:0] issued_i       [CFG.pipelines],
-    output logic                           cnt_snap_o,
-    output lve_pd_t                        cnt_pd_o,
-    output logic         [      CLS_W-1:0] cnt_cls_o,
-    input  logic         [     STAT_W-1:0] cnt_frags_i,
-    input  logic         [     STAT_W-1:0] cnt_bytes_i,
-    input  logic         [NUM_CLASSES-1:1] counted_i,
-    output logic                           irq_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              psel_i,
+    input  logic                              penable_i,
+    input  logic                              pwrite_i,
+    input  logic            [           11:0] paddr_i,
+    input  logic            [           31:0] pwdata_i,
+    input  logic            [            3:0] pstrb_i,
+    input  logic            [            2:0] pprot_i,
+    output logic            [           31:0] prdata_o,
+    output logic                              pready_o,
+    output logic                              pslverr_o,
+    input  logic                              ready_i,
+    input  logic                              selftest_done_i,
+    input  logic                              selftest_fail_i,
+    input  logic                              zeroizing_i,
+    output logic            [FRAME_LEN_W-1:0] frame_len_ds_o,
+    output logic            [FRAME_LEN_W-1:0] frame_len_us_o,
+    output logic            [NUM_CLASSES-1:0] us_policy_o,
+    output logic            [  CFG.ports-1:0] cmd_valid_o,
+    output lve_cmd_t                          cmd_o,
+    input  logic            [  CFG.ports-1:0] cmd_ready_i,
+    input  logic            [  CFG.ports-1:0] rsp_valid_i,
+    input  lve_cmd_rsp_t                      rsp_i          [    CFG.ports],
+    input  logic            [     STAT_W-1:0] issued_i       [CFG.pipelines],
+    output logic                              cnt_snap_o,
+    output lve_pd_t                           cnt_pd_o,
+    output logic            [      CLS_W-1:0] cnt_cls_o,
+    input  logic            [     STAT_W-1:0] cnt_frags_i,
+    input  logic            [     STAT_W-1:0] cnt_bytes_i,
+    input  logic            [NUM_CLASSES-1:1] counted_i,
+    output lve_scrub_cfg_t                    scrub_cfg_o,
+    output lve_ecc_inject_t                   inject_o       [    CFG.ports],
+    input  logic            [  CFG.ports-1:0] inject_done_i,
+    input  logic            [  CFG.ports-1:0] ecc_valid_i,
+    input  lve_ecc_ev_t                       ecc_i          [    CFG.ports],
+    input  logic            [  CFG.ports-1:0] scrub_pass_i,
+    output logic                              irq_o
 );
 
   // ADDRESS MAP
@@ -71,22 +77,31 @@ module lve_apb_regs
   localparam logic [11:0] ADDR_CNT_FRAGS_HI = 12'h0A8;
   localparam logic [11:0] ADDR_CNT_BYTES_LO = 12'h0AC;
   localparam logic [11:0] ADDR_CNT_BYTES_HI = 12'h0B0;
+  localparam logic [11:0] ADDR_ECC_CTRL = 12'h0C0;
+  localparam logic [11:0] ADDR_ECC_INJECT = 12'h0C4;
+  localparam logic [11:0] ADDR_ECC_BASE = 12'h100;
 
   localparam int unsigned PIPE_STRIDE = 8;
   localparam logic [11:0] PIPE_SPAN = 12'(PIPE_STRIDE * MAX_PIPELINES);
+  localparam int unsigned ECC_STRIDE = 16;
 
   // CONSTANTS
   localparam logic [31:0] ID_VALUE = 32'h4C56_4530;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
   localparam logic [FRAME_LEN_W-1:0] FRAME_LEN_RESET = FRAME_LEN_W'(MAX_FRAME_LEN);
   localparam logic [GRACE_W-1:0] GRACE_RESET = GRACE_W'(1);
   localparam int unsigned KEY_WORDS = KEY_W / 32;
   localparam int unsigned IRQ_SELFTEST = 12;
   localparam int unsigned IRQ_CMD_DONE = 13;
-  localparam int unsigned IRQ_W = IRQ_CMD_DONE + 1;
+  localparam int unsigned IRQ_CORRECTED = 14;
+  localparam int unsigned IRQ_POISONED = 15;
+  localparam int unsigned IRQ_W = IRQ_POISONED + 1;
   localparam int unsigned POLICY_LO = int'(ERR_HEADER);
   localparam int unsigned POLICY_HI = int'(ERR_REUSE);
   localparam int unsigned HI_W = STAT_W - 32;
+  localparam int unsigned INJECT_PORT_LO = 24;
+  localparam int unsigned SCRUB_INTERVAL_LO = 16;
+  localparam logic [ECC_COUNT_W-1:0] COUNT_MAX = '1;
 
   // ACCESS
   logic access;
@@ -125,6 +140,18 @@ module lve_apb_regs
   logic [7:0] cnt_sel_q;
   logic cnt_snap_q;
   logic selftest_fail_q;
+  logic scrub_enable_q;
+  logic [SCRUB_INTERVAL_W-1:0] scrub_interval_q;
+  logic [ECC_POS_W-1:0] inject_pos_a_q;
+  logic [ECC_POS_W-1:0] inject_pos_b_q;
+  logic [1:0] inject_flip_q;
+  logic [PORT_SEL_W-1:0] inject_port_q;
+  logic [CFG.ports-1:0] inject_armed_q;  // one-hot, a present port only
+  logic [CFG.ports-1:0][ECC_COUNT_W-1:0] corrected_q;
+  logic [CFG.ports-1:0][ECC_COUNT_W-1:0] uncorrectable_q;
+  lve_ecc_ev_t last_q[CFG.ports];
+  logic [CFG.ports-1:0] last_recorded_q;
+  logic [CFG.ports-1:0][ECC_COUNT_W-1:0] passes_q;
 
   // DECODE
   logic [31:0] read_data;
@@ -133,9 +160,13 @@ module lve_apb_regs
   logic [11:0] pipe_offset;
   logic [1:0] pipe_index;
   logic [31:0] pipe_word;
+  logic ecc_hit;
+  logic [31:0] ecc_words[MAX_PORTS][ECC_STRIDE/4];
+  logic [31:0] ecc_word_q;
 
   assign pipe_offset = paddr_i - ADDR_PIPE_BASE;
   assign pipe_index  = pipe_offset[4:3];
+  assign ecc_hit     = (paddr_i[11:7] == ADDR_ECC_BASE[11:7]) && (paddr_i[1:0] == 2'd0);
 
   always_comb begin
     pipe_word = '0;
@@ -143,6 +174,40 @@ module lve_apb_regs
       if (pipe_index == 2'(pipe)) begin
         pipe_word = pipe_offset[2] ? 32'(snap_pipe_q[pipe][STAT_W-1:32]) : snap_pipe_q[pipe][31:0];
       end
+    end
+  end
+
+  // Words of absent ports stay zero, so the selection is a plain mux on the address bits.
+  always_comb begin
+    for (int port = 0; port < int'(MAX_PORTS); port++) begin
+      for (int word = 0; word < int'(ECC_STRIDE / 4); word++) begin
+        ecc_words[port][word] = '0;
+      end
+    end
+    for (int port = 0; port < int'(CFG.ports); port++) begin
+      ecc_words[port][0] = corrected_q[port];
+      ecc_words[port][1] = uncorrectable_q[port];
+      ecc_words[port][2] = {
+        last_recorded_q[port],
+        16'd0,
+        last_q[port].src,
+        last_q[port].uncorrectable,
+        1'b0,
+        last_q[port].halves,
+        last_q[port].row
+      };
+      ecc_words[port][3] = passes_q[port];
+    end
+  end
+
+  // The per-port word is selected from PADDR a cycle early and registered, which keeps these 32
+  // words off the path to PRDATA. PADDR holds from the setup phase, so a read returns the word
+  // as it was in the setup phase.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_word_q <= '0;
+    end else begin
+      ecc_word_q <= ecc_words[paddr_i[6:4]][paddr_i[3:2]];
     end
   end
 
@@ -211,10 +276,28 @@ module lve_apb_regs
       ADDR_CNT_FRAGS_HI: read_data = 32'(cnt_frags_i[STAT_W-1:32]);
       ADDR_CNT_BYTES_LO: read_data = cnt_bytes_i[31:0];
       ADDR_CNT_BYTES_HI: read_data = 32'(cnt_bytes_i[STAT_W-1:32]);
+      ADDR_ECC_CTRL: begin
+        read_data = {scrub_interval_q, 15'd0, scrub_enable_q};
+        writable  = 1'b1;
+      end
+      ADDR_ECC_INJECT: begin
+        read_data = {
+          inject_armed_q != '0,
+          4'd0,
+          inject_port_q,
+          6'd0,
+          inject_flip_q,
+          inject_pos_b_q,
+          inject_pos_a_q
+        };
+        writable = 1'b1;
+      end
       default: begin
-        // Pipeline counters of absent pipelines are mapped and read zero.
+        // Counters of absent pipelines and ports are mapped and read zero.
         if ((pipe_offset < PIPE_SPAN) && (pipe_offset[1:0] == 2'd0)) begin
           read_data = pipe_word;
+        end else if (ecc_hit) begin
+          read_data = ecc_word_q;
         end else begin
           mapped = 1'b0;
         end
@@ -284,6 +367,66 @@ module lve_apb_regs
   always_comb begin
     us_policy_o = '0;
     us_policy_o[POLICY_HI:POLICY_LO] = policy_q;
+  end
+
+  // ECC SETTINGS
+  logic ecc_ctrl_write;
+  logic inject_write;
+  logic [CFG.ports-1:0] inject_arm;
+
+  assign ecc_ctrl_write = write_ok && (paddr_i == ADDR_ECC_CTRL);
+  assign inject_write   = write_ok && (paddr_i == ADDR_ECC_INJECT);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_enable_q   <= 1'b1;
+      scrub_interval_q <= SCRUB_INTERVAL_W'(SCRUB_INTERVAL_RESET);
+    end else if (ecc_ctrl_write) begin
+      scrub_enable_q   <= pwdata_i[0];
+      scrub_interval_q <= pwdata_i[SCRUB_INTERVAL_LO+:SCRUB_INTERVAL_W];
+    end
+  end
+
+  assign scrub_cfg_o = '{enable: scrub_enable_q, interval: scrub_interval_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_pos_a_q <= '0;
+      inject_pos_b_q <= '0;
+      inject_flip_q  <= '0;
+      inject_port_q  <= '0;
+    end else if (inject_write) begin
+      inject_pos_a_q <= pwdata_i[ECC_POS_W-1:0];
+      inject_pos_b_q <= pwdata_i[2*ECC_POS_W-1:ECC_POS_W];
+      inject_flip_q  <= pwdata_i[2*ECC_POS_W+:2];
+      inject_port_q  <= pwdata_i[INJECT_PORT_LO+:PORT_SEL_W];
+    end
+  end
+
+  // A port field at or above CFG.ports shifts the bit out, so the write arms nothing.
+  assign inject_arm = pwdata_i[31] ? (CFG.ports'(1) << pwdata_i[INJECT_PORT_LO+:PORT_SEL_W]) : '0;
+
+  // A write in the cycle of a port's done keeps the written setting, because the load or
+  // zeroize behind that done was judged against the setting before it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_armed_q <= '0;
+    end else if (inject_write) begin
+      inject_armed_q <= inject_arm;
+    end else begin
+      inject_armed_q <= inject_armed_q & ~inject_done_i;
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < int'(CFG.ports); port++) begin
+      inject_o[port] = '{
+          armed: inject_armed_q[port],
+          flip: inject_flip_q,
+          pos_b: inject_pos_b_q,
+          pos_a: inject_pos_a_q
+      };
+    end
   end
 
   // COMMAND START
@@ -391,6 +534,63 @@ module lve_apb_regs
     end
   end
 
+  // ECC COUNTS
+  logic [CFG.ports-1:0] event_valid_q;
+  lve_ecc_ev_t event_q[CFG.ports];
+  logic [CFG.ports-1:0] pass_q;
+  logic [CFG.ports-1:0] event_poisoned;
+
+  // Events and passes are registered on entry, because the port control units sit far from
+  // the register block and the incrementers behind them take most of a cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_valid_q <= '0;
+      pass_q        <= '0;
+      for (int port = 0; port < int'(CFG.ports); port++) begin
+        event_q[port] <= '0;
+      end
+    end else begin
+      event_valid_q <= ecc_valid_i;
+      event_q       <= ecc_i;
+      pass_q        <= scrub_pass_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corrected_q     <= '0;
+      uncorrectable_q <= '0;
+      passes_q        <= '0;
+      last_recorded_q <= '0;
+      for (int port = 0; port < int'(CFG.ports); port++) begin
+        last_q[port] <= '0;
+      end
+    end else begin
+      for (int port = 0; port < int'(CFG.ports); port++) begin
+        if (event_valid_q[port]) begin
+          last_q[port]          <= event_q[port];
+          last_recorded_q[port] <= 1'b1;
+          if (event_q[port].uncorrectable) begin
+            if (uncorrectable_q[port] != COUNT_MAX) begin
+              uncorrectable_q[port] <= uncorrectable_q[port] + 1'b1;
+            end
+          end else if (corrected_q[port] != COUNT_MAX) begin
+            corrected_q[port] <= corrected_q[port] + 1'b1;
+          end
+        end
+        if (pass_q[port]) begin
+          passes_q[port] <= passes_q[port] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < int'(CFG.ports); port++) begin
+      event_poisoned[port] = event_q[port].uncorrectable;
+    end
+  end
+
   // INTERRUPTS
   logic [IRQ_W-1:1] irq_set;
   logic [IRQ_W-1:1] irq_clear;
@@ -400,6 +600,8 @@ module lve_apb_regs
     irq_set[IRQ_SELFTEST-1:1] = counted_i[IRQ_SELFTEST-1:1];
     irq_set[IRQ_SELFTEST] = selftest_fail_i && !selftest_fail_q;
     irq_set[IRQ_CMD_DONE] = rsp_hit || (cmd_start && start_bad);
+    irq_set[IRQ_CORRECTED] = (event_valid_q & ~event_poisoned) != '0;
+    irq_set[IRQ_POISONED] = (event_valid_q & event_poisoned) != '0;
   end
 
   assign irq_clear = (write_ok && (paddr_i == ADDR_IRQ_STATUS)) ? pwdata_i[IRQ_W-1:1] : '0;
@@ -478,6 +680,63 @@ module lve_apb_regs
 
   busy_or_done_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(cmd_busy_q && cmd_done_q));
+
+  inject_one_port_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(inject_armed_q));
+
+  for (genvar port = 0; port < CFG.ports; port++) begin : g_ecc_checks
+    inject_done_disarms_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      inject_done_i[port] && !inject_write |=> !inject_armed_q[port]);
+
+    inject_only_named_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      inject_armed_q[port] |-> inject_port_q == PORT_SEL_W'(port));
+
+    ecc_event_sane_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ecc_valid_i[port] |-> (32'(ecc_i[port].row) < ECC_ROWS) && (ecc_i[port].halves != '0)
+        && (32'(ecc_i[port].src) <= 32'(ECC_SRC_REPAIR)));
+
+    corrected_step_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      event_valid_q[port] && !event_q[port].uncorrectable && (corrected_q[port] != COUNT_MAX)
+      |=> corrected_q[port] == $past(
+        corrected_q[port]
+    ) + 1'b1);
+
+    uncorrectable_step_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      event_valid_q[port] && event_q[port].uncorrectable && (uncorrectable_q[port] != COUNT_MAX)
+      |=> uncorrectable_q[port] == $past(
+        uncorrectable_q[port]
+    ) + 1'b1);
+
+    corrected_saturates_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      corrected_q[port] == COUNT_MAX |=> corrected_q[port] == COUNT_MAX);
+
+    uncorrectable_saturates_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      uncorrectable_q[port] == COUNT_MAX |=> uncorrectable_q[port] == COUNT_MAX);
+
+    counts_hold_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !event_valid_q[port] |=> $stable(
+        corrected_q[port]
+    ) && $stable(
+        uncorrectable_q[port]
+    ));
+
+    passes_step_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pass_q[port] |=> passes_q[port] == $past(
+        passes_q[port]
+    ) + 1'b1);
+
+    passes_hold_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !pass_q[port] |=> $stable(
+        passes_q[port]
+    ));
+  end
 `endif
 
 endmodule

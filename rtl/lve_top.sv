@@ -253,6 +253,14 @@ module lve_top
     );
   end
 
+  // KEY STORE PROTECTION
+  lve_scrub_cfg_t              scrub_cfg;
+  lve_ecc_inject_t             inject      [PORTS];
+  logic            [PORTS-1:0] inject_done;
+  logic            [PORTS-1:0] ecc_valid;
+  lve_ecc_ev_t                 ecc         [PORTS];
+  logic            [PORTS-1:0] scrub_pass;
+
   // PORT CONTROL
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     localparam int unsigned DS = 2 * port + int'(DIR_DS);
@@ -280,7 +288,13 @@ module lve_top
         .us_dec_valid_o(dec_valid[US]),
         .us_dec_o      (dec[US]),
         .init_done_o   (init_done[port]),
-        .zeroizing_o   (zeroizing[port])
+        .zeroizing_o   (zeroizing[port]),
+        .scrub_cfg_i   (scrub_cfg),
+        .inject_i      (inject[port]),
+        .inject_done_o (inject_done[port]),
+        .ecc_valid_o   (ecc_valid[port]),
+        .ecc_o         (ecc[port]),
+        .scrub_pass_o  (scrub_pass[port])
     );
   end
 
@@ -454,6 +468,12 @@ module lve_top
       .cnt_frags_i    (cnt_frags),
       .cnt_bytes_i    (cnt_bytes),
       .counted_i      (counted),
+      .scrub_cfg_o    (scrub_cfg),
+      .inject_o       (inject),
+      .inject_done_i  (inject_done),
+      .ecc_valid_i    (ecc_valid),
+      .ecc_i          (ecc),
+      .scrub_pass_i   (scrub_pass),
       .irq_o          (irq_o)
   );
 

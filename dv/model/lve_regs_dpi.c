@@ -29,7 +29,10 @@ static const symbol_t symbols[] = {
     {"IRQ_STATUS", LVE_IRQ_STATUS},
     {"IRQ_ENABLE", LVE_IRQ_ENABLE},
     {"IRQ_CLASS_MASK", LVE_IRQ_CLASS_MASK},
+    {"IRQ_SELFTEST_FAILED", LVE_IRQ_SELFTEST_FAILED},
     {"IRQ_CMD_DONE", LVE_IRQ_CMD_DONE},
+    {"IRQ_ECC_CORRECTED", LVE_IRQ_ECC_CORRECTED},
+    {"IRQ_ECC_POISONED", LVE_IRQ_ECC_POISONED},
     {"IRQ_MASK", LVE_IRQ_MASK},
     {"CMD", LVE_CMD},
     {"CMD_STATUS", LVE_CMD_STATUS},
@@ -52,6 +55,39 @@ static const symbol_t symbols[] = {
     {"CNT_BYTES_LO", LVE_CNT_BYTES_LO},
     {"CNT_BYTES_HI", LVE_CNT_BYTES_HI},
     {"HI16_MASK", LVE_HI16_MASK},
+    {"ECC_CTRL", LVE_ECC_CTRL},
+    {"ECC_CTRL_ENABLE", LVE_ECC_CTRL_ENABLE},
+    {"ECC_CTRL_INTERVAL_SHIFT", LVE_ECC_CTRL_INTERVAL_SHIFT},
+    {"ECC_CTRL_INTERVAL_MASK", LVE_ECC_CTRL_INTERVAL_MASK},
+    {"ECC_CTRL_INTERVAL_RESET", LVE_ECC_CTRL_INTERVAL_RESET},
+    {"ECC_CTRL_RESET", LVE_ECC_CTRL_RESET},
+    {"ECC_INJECT", LVE_ECC_INJECT},
+    {"ECC_INJECT_POS_A_SHIFT", LVE_ECC_INJECT_POS_A_SHIFT},
+    {"ECC_INJECT_POS_A_MASK", LVE_ECC_INJECT_POS_A_MASK},
+    {"ECC_INJECT_POS_B_SHIFT", LVE_ECC_INJECT_POS_B_SHIFT},
+    {"ECC_INJECT_POS_B_MASK", LVE_ECC_INJECT_POS_B_MASK},
+    {"ECC_INJECT_FLIP_A", LVE_ECC_INJECT_FLIP_A},
+    {"ECC_INJECT_FLIP_B", LVE_ECC_INJECT_FLIP_B},
+    {"ECC_INJECT_PORT_SHIFT", LVE_ECC_INJECT_PORT_SHIFT},
+    {"ECC_INJECT_PORT_MASK", LVE_ECC_INJECT_PORT_MASK},
+    {"ECC_INJECT_ARMED", LVE_ECC_INJECT_ARMED},
+    {"ECC_STRIDE", LVE_ECC_STRIDE},
+    {"ECC_LAST_ROW_SHIFT", LVE_ECC_LAST_ROW_SHIFT},
+    {"ECC_LAST_ROW_MASK", LVE_ECC_LAST_ROW_MASK},
+    {"ECC_LAST_HALVES_SHIFT", LVE_ECC_LAST_HALVES_SHIFT},
+    {"ECC_LAST_HALVES_MASK", LVE_ECC_LAST_HALVES_MASK},
+    {"ECC_LAST_HALF0", LVE_ECC_LAST_HALF0},
+    {"ECC_LAST_HALF1", LVE_ECC_LAST_HALF1},
+    {"ECC_LAST_UNCORRECTABLE", LVE_ECC_LAST_UNCORRECTABLE},
+    {"ECC_LAST_SOURCE_SHIFT", LVE_ECC_LAST_SOURCE_SHIFT},
+    {"ECC_LAST_SOURCE_MASK", LVE_ECC_LAST_SOURCE_MASK},
+    {"ECC_LAST_RECORDED", LVE_ECC_LAST_RECORDED},
+    {"ECC_SRC_FRAGMENT", LVE_ECC_SRC_FRAGMENT},
+    {"ECC_SRC_SCRUB", LVE_ECC_SRC_SCRUB},
+    {"ECC_SRC_REPAIR", LVE_ECC_SRC_REPAIR},
+    {"ECC_ROWS", LVE_ECC_ROWS},
+    {"ECC_BCAST_ROW", LVE_ECC_BCAST_ROW},
+    {"ECC_POSITIONS", LVE_ECC_POSITIONS},
     {"OP_INSERT", LVE_OP_INSERT},
     {"OP_DELETE", LVE_OP_DELETE},
     {"OP_MODIFY", LVE_OP_MODIFY},
@@ -89,7 +125,8 @@ static const symbol_t symbols[] = {
     {"CLASSES", LVE_CLASSES},
 };
 
-/* Unknown names return -1, which the testbench treats as fatal. */
+/* Unknown names return -1, which the testbench treats as fatal, so LVE_ECC_COUNT_MAX (all ones)
+   is left out of the table. */
 int lve_reg(const char *name) {
   for (size_t index = 0; index < sizeof(symbols) / sizeof(symbols[0]); index++)
     if (strcmp(symbols[index].name, name) == 0) return (int)symbols[index].value;
@@ -98,6 +135,14 @@ int lve_reg(const char *name) {
 
 int lve_reg_pipe_lo(int pipeline) { return (int)LVE_PIPE_LO(pipeline); }
 int lve_reg_pipe_hi(int pipeline) { return (int)LVE_PIPE_HI(pipeline); }
+int lve_reg_ecc_corr(int port) { return (int)LVE_ECC_CORR((uint32_t)port); }
+int lve_reg_ecc_uncorr(int port) { return (int)LVE_ECC_UNCORR((uint32_t)port); }
+int lve_reg_ecc_last(int port) { return (int)LVE_ECC_LAST((uint32_t)port); }
+int lve_reg_scrub_passes(int port) { return (int)LVE_SCRUB_PASSES((uint32_t)port); }
+int lve_reg_ecc_row(int onu, int bcast, int slot) {
+  return (int)(bcast ? LVE_ECC_BCAST_ROW + ((uint32_t)slot & 1u)
+                     : LVE_ECC_ROW((uint32_t)onu & 0x7Fu, (uint32_t)slot & 1u));
+}
 
 /* ENCODERS */
 int lve_reg_cmd(int opcode, int port) {
@@ -115,6 +160,20 @@ int lve_reg_cnt_sel(int cls, int port, int dir) {
   return (int)((((uint32_t)cls << LVE_CNT_SEL_CLASS_SHIFT) & LVE_CNT_SEL_CLASS_MASK) |
                ((LVE_PD((uint32_t)port, (uint32_t)dir) << LVE_CNT_SEL_PD_SHIFT) &
                 LVE_CNT_SEL_PD_MASK));
+}
+
+int lve_reg_ecc_ctrl(int enable, int interval) {
+  return (int)((enable ? LVE_ECC_CTRL_ENABLE : 0) |
+               (((uint32_t)interval << LVE_ECC_CTRL_INTERVAL_SHIFT) & LVE_ECC_CTRL_INTERVAL_MASK));
+}
+
+/* Always sets the armed bit. A write of 0 disarms. */
+int lve_reg_ecc_inject(int pos_a, int pos_b, int flip_a, int flip_b, int port) {
+  return (int)((((uint32_t)pos_a << LVE_ECC_INJECT_POS_A_SHIFT) & LVE_ECC_INJECT_POS_A_MASK) |
+               (((uint32_t)pos_b << LVE_ECC_INJECT_POS_B_SHIFT) & LVE_ECC_INJECT_POS_B_MASK) |
+               (flip_a ? LVE_ECC_INJECT_FLIP_A : 0) | (flip_b ? LVE_ECC_INJECT_FLIP_B : 0) |
+               (((uint32_t)port << LVE_ECC_INJECT_PORT_SHIFT) & LVE_ECC_INJECT_PORT_MASK) |
+               LVE_ECC_INJECT_ARMED);
 }
 
 /* KEY0 holds key bytes 0 to 3, byte 0 in [31:24]; word 3 of the DPI vector holds bits 127:96. */
@@ -137,6 +196,27 @@ int lve_reg_cmd_busy(int word) { return ((uint32_t)word & LVE_CMD_STATUS_BUSY) !
 int lve_reg_cmd_done(int word) { return ((uint32_t)word & LVE_CMD_STATUS_DONE) != 0; }
 int lve_reg_cmd_result(int word) {
   return (int)(((uint32_t)word & LVE_CMD_STATUS_RESULT_MASK) >> LVE_CMD_STATUS_RESULT_SHIFT);
+}
+int lve_reg_ecc_ctrl_enable(int word) { return ((uint32_t)word & LVE_ECC_CTRL_ENABLE) != 0; }
+int lve_reg_ecc_ctrl_interval(int word) {
+  return (int)(((uint32_t)word & LVE_ECC_CTRL_INTERVAL_MASK) >> LVE_ECC_CTRL_INTERVAL_SHIFT);
+}
+int lve_reg_ecc_inject_armed(int word) { return ((uint32_t)word & LVE_ECC_INJECT_ARMED) != 0; }
+int lve_reg_ecc_inject_port(int word) {
+  return (int)(((uint32_t)word & LVE_ECC_INJECT_PORT_MASK) >> LVE_ECC_INJECT_PORT_SHIFT);
+}
+int lve_reg_ecc_last_recorded(int word) { return ((uint32_t)word & LVE_ECC_LAST_RECORDED) != 0; }
+int lve_reg_ecc_last_row(int word) {
+  return (int)(((uint32_t)word & LVE_ECC_LAST_ROW_MASK) >> LVE_ECC_LAST_ROW_SHIFT);
+}
+int lve_reg_ecc_last_halves(int word) {
+  return (int)(((uint32_t)word & LVE_ECC_LAST_HALVES_MASK) >> LVE_ECC_LAST_HALVES_SHIFT);
+}
+int lve_reg_ecc_last_uncorrectable(int word) {
+  return ((uint32_t)word & LVE_ECC_LAST_UNCORRECTABLE) != 0;
+}
+int lve_reg_ecc_last_source(int word) {
+  return (int)(((uint32_t)word & LVE_ECC_LAST_SOURCE_MASK) >> LVE_ECC_LAST_SOURCE_SHIFT);
 }
 
 #ifdef __cplusplus
