@@ -18,6 +18,27 @@
 #define FCNT_MASK      0xFFFFFFFFFFFFull
 #define HW_INDEX_LIMIT 32768u
 
+/* KEY STORE PROTECTION */
+#define ECC_ROWS       258
+#define ECC_BCAST_ROW  256
+#define ECC_CODE_W     144
+#define ECC_SOURCES    3
+#define ECC_SRC_FRAG   0
+#define ECC_SRC_SCRUB  1
+#define ECC_SRC_REPAIR 2
+#define ECC_CLEAN         0
+#define ECC_CORRECTED     1
+#define ECC_UNCORRECTABLE 2
+#define ECC_IRQ_BITS      (LVE_IRQ_ECC_CORRECTED | LVE_IRQ_ECC_POISONED)
+#define ECC_CTRL_MASK     (LVE_ECC_CTRL_ENABLE | LVE_ECC_CTRL_INTERVAL_MASK)
+#define ECC_INJECT_MASK                                                                          \
+  (LVE_ECC_INJECT_POS_A_MASK | LVE_ECC_INJECT_POS_B_MASK | LVE_ECC_INJECT_FLIP_A |               \
+   LVE_ECC_INJECT_FLIP_B | LVE_ECC_INJECT_PORT_MASK | LVE_ECC_INJECT_ARMED)
+#define ECC_INJECT_PORT(v) ((int)(((v) & LVE_ECC_INJECT_PORT_MASK) >> LVE_ECC_INJECT_PORT_SHIFT))
+#define ECC_LAST_MASK                                                                            \
+  (LVE_ECC_LAST_ROW_MASK | LVE_ECC_LAST_HALVES_MASK | LVE_ECC_LAST_UNCORRECTABLE |               \
+   LVE_ECC_LAST_SOURCE_MASK | LVE_ECC_LAST_RECORDED)
+
 static const uint8_t h3_table[WAYS][16] = {
     {0x3a, 0xc5, 0x71, 0x9e, 0x2d, 0xb4, 0x58, 0xe7, 0x16, 0xab, 0x4f, 0xd2, 0x83, 0x6c, 0xf9, 0x25},
     {0xd1, 0x4b, 0xa6, 0x1f, 0xe8, 0x73, 0x9c, 0x35, 0xca, 0x57, 0x2e, 0xb9, 0x64, 0xf3, 0x08, 0x8d},
@@ -59,6 +80,14 @@ typedef struct {
   int fresh;
   uint8_t key[16];
   mark_t high_water[2];
+
+  /* stored row */
+  uint64_t flips[3];     /* flipped stored positions 0..143 */
+  int poisoned;
+  int doomed;            /* valid with an uncorrectable row, poisoning not yet certain */
+  int counted;           /* a certain corrected count since the last rewrite */
+  int repairable;        /* a repair of this row may be pending */
+  uint32_t epoch[2];     /* interrupt clears seen when the error state began */
 } slot_t;
 
 typedef struct {
@@ -121,6 +150,13 @@ typedef struct {
   int confirmed_valid[2];
   uint64_t confirmed[2];
   pd_t pd[2];
+
+  /* key store protection */
+  uint64_t corrected_min;
+  uint64_t corrected_max;
+  uint64_t uncorrectable;
+  uint64_t uncorrectable_lost;             /* poisonings that may have happened before a rewrite */
+  uint8_t events[ECC_ROWS][4][2];          /* [row][halves][uncorrectable]: possible sources */
 } port_t;
 
 typedef struct {
@@ -140,6 +176,13 @@ static uint64_t *used_blocks;
 static size_t used_size;
 static size_t used_count;
 static int violations;
+static uint32_t reg_ecc_ctrl = LVE_ECC_CTRL_RESET;
+static uint32_t reg_ecc_inject;
+static uint32_t irq_must;
+static uint32_t irq_may;
+static uint32_t irq_epoch[2];
+static int ambiguities;
+static int alternative = -1;
 
 /* PRIMITIVES */
 int lve_model_aes(const uint32_t *key, const uint32_t *block, uint32_t *cipher);
@@ -259,6 +302,274 @@ static int key_retired(const uint8_t *key) {
   return 0;
 }
 
+/* KEY STORE PROTECTION */
+static int slot_row(int context, int slot) {
+  return context == BCAST_CONTEXT ? ECC_BCAST_ROW + slot : 2 * context + slot;
+}
+
+static slot_t *row_slot(port_t *port, int row) {
+  if (row < 0 || row >= ECC_ROWS) return NULL;
+  if (row >= ECC_BCAST_ROW) return &port->slots[BCAST_CONTEXT][row - ECC_BCAST_ROW];
+  return &port->slots[row / 2][row % 2];
+}
+
+static int half_flips(const slot_t *slot, int half) {
+  const uint64_t even = 0x5555555555555555ull;
+  uint64_t select = half ? ~even : even;
+  return __builtin_popcountll(slot->flips[0] & select) +
+         __builtin_popcountll(slot->flips[1] & select) +
+         __builtin_popcountll(slot->flips[2] & select & 0xFFFFull);
+}
+
+static int row_outcome(const slot_t *slot) {
+  int worst = ECC_CLEAN;
+  for (int half = 0; half < 2; half++) {
+    int flips = half_flips(slot, half);
+    if (flips >= 2) worst = ECC_UNCORRECTABLE;
+    else if (flips == 1 && worst == ECC_CLEAN) worst = ECC_CORRECTED;
+  }
+  return worst;
+}
+
+static int row_halves(const slot_t *slot) {
+  return (half_flips(slot, 0) ? 1 : 0) | (half_flips(slot, 1) ? 2 : 0);
+}
+
+static void flip_position(slot_t *slot, int position) {
+  if (position >= 0 && position < ECC_CODE_W) slot->flips[position / 64] ^= 1ull << (position % 64);
+}
+
+static void event_possible(port_t *port, const slot_t *slot, int row, int uncorrectable,
+                           int source) {
+  port->events[row][row_halves(slot)][uncorrectable] |= (uint8_t)(1u << source);
+  irq_may |= uncorrectable ? LVE_IRQ_ECC_POISONED : LVE_IRQ_ECC_CORRECTED;
+}
+
+static void poison(port_t *port, slot_t *slot) {
+  slot->valid = 0;
+  slot->fresh = 0;
+  slot->poisoned = 1;
+  slot->doomed = 0;
+  port->uncorrectable++;
+  irq_may |= LVE_IRQ_ECC_POISONED;
+  if (slot->epoch[1] == irq_epoch[1]) irq_must |= LVE_IRQ_ECC_POISONED;
+}
+
+static void count_corrected(port_t *port, slot_t *slot, int certain) {
+  port->corrected_max++;
+  irq_may |= LVE_IRQ_ECC_CORRECTED;
+  if (certain && !slot->counted) {
+    port->corrected_min++;
+    slot->counted = 1;
+    if (slot->epoch[0] == irq_epoch[0]) irq_must |= LVE_IRQ_ECC_CORRECTED;
+  }
+}
+
+/* Before a row is rewritten or flipped: the scrubber may already have counted its error. */
+static void leave_row(port_t *port, slot_t *slot) {
+  if (slot->valid && !slot->doomed && row_outcome(slot) == ECC_CORRECTED) port->corrected_max++;
+}
+
+/* A doomed row that is rewritten may or may not have been poisoned first. */
+static void rewrite_doomed(port_t *port, slot_t *slot) {
+  if (!slot->valid || !slot->doomed) return;
+  port->uncorrectable_lost++;
+  ambiguities++;
+}
+
+static void enter_row(port_t *port, slot_t *slot, int row) {
+  int outcome = row_outcome(slot);
+
+  if (!slot->valid) return;
+  if (slot->doomed) {
+    if (outcome == ECC_UNCORRECTABLE) event_possible(port, slot, row, 1, ECC_SRC_SCRUB);
+    return;
+  }
+  if (outcome == ECC_CORRECTED) {
+    /* Errors since the last rewrite share one certain count, because a repair requested for an
+       earlier one may clean a later one before any read counts it. */
+    if (!slot->repairable) slot->epoch[0] = irq_epoch[0];
+    slot->repairable = 1;
+    event_possible(port, slot, row, 0, ECC_SRC_SCRUB);
+  } else if (outcome == ECC_UNCORRECTABLE) {
+    slot->doomed = 1;
+    slot->epoch[1] = irq_epoch[1];
+    event_possible(port, slot, row, 1, ECC_SRC_SCRUB);
+    if (slot->repairable) event_possible(port, slot, row, 1, ECC_SRC_REPAIR);
+  }
+}
+
+static void write_row(port_t *port, slot_t *slot, const uint64_t *flips) {
+  leave_row(port, slot);
+  rewrite_doomed(port, slot);
+  memcpy(slot->flips, flips, sizeof(slot->flips));
+  slot->poisoned = 0;
+  slot->doomed = 0;
+  slot->counted = 0;
+  slot->repairable = 0;
+}
+
+/* Fragment key read: certain when the fragment uses the key, else possible. */
+static void fragment_read(port_t *port, slot_t *slot, int row, int certain) {
+  if (!slot->valid) return;
+  if (slot->doomed) {
+    event_possible(port, slot, row, 1, ECC_SRC_FRAG);
+    if (certain) poison(port, slot);
+  } else if (row_outcome(slot) == ECC_CORRECTED) {
+    event_possible(port, slot, row, 0, ECC_SRC_FRAG);
+    count_corrected(port, slot, certain);
+  }
+}
+
+static void injection_mask(int port_index, uint64_t *flips) {
+  memset(flips, 0, 3 * sizeof(uint64_t));
+  if (!(reg_ecc_inject & LVE_ECC_INJECT_ARMED)) return;
+  if (ECC_INJECT_PORT(reg_ecc_inject) != port_index || port_index >= num_ports) return;
+  int positions[2] = {
+      (int)((reg_ecc_inject & LVE_ECC_INJECT_POS_A_MASK) >> LVE_ECC_INJECT_POS_A_SHIFT),
+      (int)((reg_ecc_inject & LVE_ECC_INJECT_POS_B_MASK) >> LVE_ECC_INJECT_POS_B_SHIFT)};
+  int enabled[2] = {(reg_ecc_inject & LVE_ECC_INJECT_FLIP_A) != 0,
+                    (reg_ecc_inject & LVE_ECC_INJECT_FLIP_B) != 0};
+  for (int which = 0; which < 2; which++)
+    if (enabled[which] && positions[which] < ECC_CODE_W)
+      flips[positions[which] / 64] |= 1ull << (positions[which] % 64);
+  reg_ecc_inject &= ~LVE_ECC_INJECT_ARMED;
+}
+
+static void disarm(int port_index) {
+  if (ECC_INJECT_PORT(reg_ecc_inject) == port_index) reg_ecc_inject &= ~LVE_ECC_INJECT_ARMED;
+}
+
+static void irq_clear(uint32_t bits) {
+  if (!(bits & ECC_IRQ_BITS)) return;
+  if (bits & LVE_IRQ_ECC_CORRECTED) {
+    irq_epoch[0]++;
+    irq_must &= ~LVE_IRQ_ECC_CORRECTED;
+    irq_may &= ~LVE_IRQ_ECC_CORRECTED;
+  }
+  if (bits & LVE_IRQ_ECC_POISONED) {
+    irq_epoch[1]++;
+    irq_must &= ~LVE_IRQ_ECC_POISONED;
+    irq_may &= ~LVE_IRQ_ECC_POISONED;
+  }
+
+  /* errors still waiting for the scrubber may be counted after the clear */
+  for (int port_index = 0; port_index < num_ports; port_index++)
+    for (int row = 0; row < ECC_ROWS; row++) {
+      slot_t *slot = row_slot(&ports_state[port_index], row);
+      if (!slot->valid) continue;
+      if ((bits & LVE_IRQ_ECC_POISONED) && slot->doomed) irq_may |= LVE_IRQ_ECC_POISONED;
+      if ((bits & LVE_IRQ_ECC_CORRECTED) && !slot->doomed && row_outcome(slot) == ECC_CORRECTED)
+        irq_may |= LVE_IRQ_ECC_CORRECTED;
+    }
+}
+
+void lve_model_key_flip(int port_index, int row, int bit) {
+  if (port_index < 0 || port_index >= num_ports) return;
+  port_t *port = &ports_state[port_index];
+  slot_t *slot = row_slot(port, row);
+  if (slot == NULL || bit < 0 || bit >= ECC_CODE_W) return;
+
+  leave_row(port, slot);
+  flip_position(slot, bit);
+  if (slot->valid && slot->doomed && row_outcome(slot) != ECC_UNCORRECTABLE) {
+    /* the slot stays doomed, but the engine may have poisoned it or may never do so */
+    ambiguities++;
+    port->uncorrectable_lost++;
+  }
+  enter_row(port, slot, row);
+}
+
+int lve_model_key_row(int port_index, int row, int *flips0, int *flips1, int *valid,
+                      int *poisoned) {
+  *flips0 = *flips1 = *valid = *poisoned = 0;
+  if (port_index < 0 || port_index >= num_ports) return -1;
+  slot_t *slot = row_slot(&ports_state[port_index], row);
+  if (slot == NULL) return -1;
+  *flips0 = half_flips(slot, 0);
+  *flips1 = half_flips(slot, 1);
+  *valid = slot->valid;
+  *poisoned = slot->poisoned;
+  return row_outcome(slot);
+}
+
+void lve_model_ecc_settle(int port_index) {
+  if (port_index < 0 || port_index >= num_ports) return;
+  port_t *port = &ports_state[port_index];
+
+  for (int row = 0; row < ECC_ROWS; row++) {
+    slot_t *slot = row_slot(port, row);
+    if (slot->valid && slot->doomed) {
+      poison(port, slot);
+    } else if (slot->valid && row_outcome(slot) == ECC_CORRECTED) {
+      /* the scrubber counts every such row at least once */
+      port->corrected_max++;
+      if (!slot->counted) {
+        port->corrected_min++;
+        if (slot->epoch[0] == irq_epoch[0]) irq_must |= LVE_IRQ_ECC_CORRECTED;
+      }
+      memset(slot->flips, 0, sizeof(slot->flips));
+    }
+    slot->counted = 0;
+    slot->repairable = 0;
+  }
+}
+
+static uint32_t saturate(uint64_t count) {
+  return count > LVE_ECC_COUNT_MAX ? LVE_ECC_COUNT_MAX : (uint32_t)count;
+}
+
+void lve_model_ecc_counts(int port_index, uint32_t *corrected_min, uint32_t *corrected_max,
+                          uint32_t *uncorrectable) {
+  *corrected_min = *corrected_max = *uncorrectable = 0;
+  if (port_index < 0 || port_index >= num_ports) return;
+  port_t *port = &ports_state[port_index];
+  *corrected_min = saturate(port->corrected_min);
+  *corrected_max = saturate(port->corrected_max);
+  *uncorrectable = saturate(port->uncorrectable);
+}
+
+uint32_t lve_model_ecc_uncorrectable_max(int port_index) {
+  if (port_index < 0 || port_index >= num_ports) return 0;
+  port_t *port = &ports_state[port_index];
+  uint64_t total = port->uncorrectable + port->uncorrectable_lost;
+  for (int row = 0; row < ECC_ROWS; row++) {
+    slot_t *slot = row_slot(port, row);
+    if (slot->valid && slot->doomed) total++;
+  }
+  return saturate(total);
+}
+
+int lve_model_ecc_irq(int *may) {
+  *may = (int)(irq_may | irq_must);
+  return (int)irq_must;
+}
+
+int lve_model_ecc_last_ok(int port_index, int word) {
+  uint32_t value = (uint32_t)word;
+
+  if (port_index < 0 || port_index >= num_ports) return value == 0;
+  port_t *port = &ports_state[port_index];
+  if (value & ~ECC_LAST_MASK) return 0;
+  if (!(value & LVE_ECC_LAST_RECORDED)) return value == 0 && port->corrected_min == 0 &&
+                                            port->uncorrectable == 0;
+
+  int row = (int)((value & LVE_ECC_LAST_ROW_MASK) >> LVE_ECC_LAST_ROW_SHIFT);
+  int halves = (int)((value & LVE_ECC_LAST_HALVES_MASK) >> LVE_ECC_LAST_HALVES_SHIFT);
+  int uncorrectable = (value & LVE_ECC_LAST_UNCORRECTABLE) != 0;
+  int source = (int)((value & LVE_ECC_LAST_SOURCE_MASK) >> LVE_ECC_LAST_SOURCE_SHIFT);
+  if (row >= ECC_ROWS || source >= ECC_SOURCES) return 0;
+  return (port->events[row][halves][uncorrectable] >> source) & 1;
+}
+
+int lve_model_ecc_ambiguous(void) { return ambiguities; }
+
+int lve_model_ecc_alternative(void) { return alternative; }
+
+uint32_t lve_model_ecc_ctrl(void) { return reg_ecc_ctrl; }
+
+uint32_t lve_model_ecc_inject(void) { return reg_ecc_inject; }
+
 /* STATE */
 void lve_model_init(int ports) {
   num_ports = ports < 1 ? 1 : (ports > MAX_PORTS ? MAX_PORTS : ports);
@@ -272,6 +583,11 @@ void lve_model_reset(void) {
   reg_grace = LVE_GRACE_RESET;
   reg_policy = 0;
   engine_ready = 0;
+  reg_ecc_ctrl = LVE_ECC_CTRL_RESET;
+  reg_ecc_inject = 0;
+  irq_must = 0;
+  irq_may = 0;
+  alternative = -1;
   for (int port = 0; port < MAX_PORTS; port++)
     for (int dir = 0; dir < 2; dir++) ports_state[port].pd[dir].frame_len = LVE_FRAME_LEN_RESET;
 }
@@ -285,6 +601,9 @@ void lve_model_write(int address, int data) {
     case LVE_FRAME_LEN_US: reg_frame_len[1] = value & LVE_FRAME_LEN_MASK; break;
     case LVE_GRACE: reg_grace = value & LVE_GRACE_MASK; break;
     case LVE_US_POLICY: reg_policy = value & LVE_US_POLICY_MASK; break;
+    case LVE_IRQ_STATUS: irq_clear(value); break;
+    case LVE_ECC_CTRL: reg_ecc_ctrl = value & ECC_CTRL_MASK; break;
+    case LVE_ECC_INJECT: reg_ecc_inject = value & ECC_INJECT_MASK; break;
     default: break;
   }
 }
@@ -382,6 +701,7 @@ int lve_model_command(int opcode, int port_index, int port_id, int entry_word, c
   int context = bcast ? BCAST_CONTEXT : onu;
 
   *read_word = 0;
+  alternative = -1;
   if (port_index < 0 || port_index >= num_ports) return LVE_RES_BAD_ARGUMENT;
   port_t *port = &ports_state[port_index];
   port_id &= 0xFFFF;
@@ -417,17 +737,30 @@ int lve_model_command(int opcode, int port_index, int port_id, int entry_word, c
     case LVE_OP_KEY_LOAD: {
       context_t *ctx = &port->contexts[context];
       slot_t *target = &port->slots[context][slot];
+      uint64_t flips[3];
       take_due(port, context);
-      if (target->valid && (ctx->active[0] == slot || ctx->active[1] == slot))
+      if ((target->valid || target->poisoned) &&
+          (ctx->active[0] == slot || ctx->active[1] == slot))
         return LVE_RES_IN_USE;
-      if (ctx->record && ctx->target == slot && !(ctx->taken[0] && ctx->taken[1]))
-        return LVE_RES_PENDING;
+      if (ctx->record && ctx->target == slot && !(ctx->taken[0] && ctx->taken[1])) {
+        int untaken = !ctx->taken[0] && !ctx->taken[1];
+        if (!untaken || !target->poisoned) {
+          if (untaken && target->valid && target->doomed) {
+            ambiguities++;
+            alternative = LVE_RES_OK;
+          }
+          return LVE_RES_PENDING;
+        }
+      }
       if (ctx->record && ctx->target != slot && grace_open(port, context)) return LVE_RES_KEY_GRACE;
+      injection_mask(port_index, flips);
+      write_row(port, target, flips);
       words_to_bytes(key, target->key);
       target->valid = 1;
       target->fresh = 1;
       target->high_water[0].valid = 0;
       target->high_water[1].valid = 0;
+      enter_row(port, target, slot_row(context, slot));
       return LVE_RES_OK;
     }
 
@@ -440,6 +773,10 @@ int lve_model_command(int opcode, int port_index, int port_id, int entry_word, c
       if (grace_open(port, context)) return LVE_RES_SWITCH_GRACE;
       if (ctx->active[0] == slot || ctx->active[1] == slot) return LVE_RES_ACTIVE;
       if (!port->slots[context][slot].valid) return LVE_RES_EMPTY;
+      if (port->slots[context][slot].doomed) {
+        ambiguities++;
+        alternative = LVE_RES_EMPTY;
+      }
       if (!port->slots[context][slot].fresh) return LVE_RES_STALE;
       ctx->record = 1;
       ctx->target = slot;
@@ -450,6 +787,12 @@ int lve_model_command(int opcode, int port_index, int port_id, int entry_word, c
     }
 
     case LVE_OP_ZEROIZE:
+      for (int row = 0; row < ECC_ROWS; row++) {
+        slot_t *zeroed = row_slot(port, row);
+        leave_row(port, zeroed);
+        rewrite_doomed(port, zeroed);
+      }
+      disarm(port_index);
       memset(port->slots, 0, sizeof(port->slots));
       memset(port->contexts, 0, sizeof(port->contexts));
       return LVE_RES_OK;
@@ -568,6 +911,7 @@ static void decide(port_t *port, int dir, uint64_t user) {
   if (cls == LVE_CLASS_NONE) {
     context_t *ctx;
     int slot = -1;
+    int doomed_use = 0;
     uint64_t f = pd->cur;
 
     context = entry->bcast ? BCAST_CONTEXT : entry->onu;
@@ -579,6 +923,7 @@ static void decide(port_t *port, int dir, uint64_t user) {
       if (entry->encrypt) {
         slot = ctx->active[0];
         if (!port->slots[context][slot].valid) cls = LVE_CLASS_KEY;
+        else if (port->slots[context][slot].doomed) doomed_use = 1;
       }
     } else {
       int index = DESC_KEY_INDEX(user);
@@ -591,8 +936,17 @@ static void decide(port_t *port, int dir, uint64_t user) {
         int in_grace = ctx->record && ctx->taken[1] && ctx->frame <= f && f <= ctx->end;
         if (!port->slots[context][slot].valid || (slot != ctx->active[1] && !in_grace))
           cls = LVE_CLASS_KEY;
+        else if (port->slots[context][slot].doomed)
+          doomed_use = 1;
       }
     }
+
+    /* A doomed slot that the fragment would use is certainly poisoned once it is judged,
+       either by this read or earlier by the scrubber. A key error for another reason may
+       still read the row. */
+    if (doomed_use) cls = LVE_CLASS_KEY;
+    if (slot >= 0 && cls == LVE_CLASS_KEY)
+      fragment_read(port, &port->slots[context][slot], slot_row(context, slot), doomed_use);
 
     /* reuse guard */
     if (cls == LVE_CLASS_NONE && slot >= 0) {
@@ -602,7 +956,9 @@ static void decide(port_t *port, int dir, uint64_t user) {
       uint32_t index = offset / 8;
       if (mark->valid && (f < mark->frame || (f == mark->frame && index < mark->index))) {
         cls = LVE_CLASS_REUSE;
+        fragment_read(port, key_slot, slot_row(context, slot), 0);
       } else {
+        fragment_read(port, key_slot, slot_row(context, slot), 1);
         mark->valid = 1;
         if (index + blocks >= HW_INDEX_LIMIT) {
           mark->frame = (f + 1) & FCNT_MASK;

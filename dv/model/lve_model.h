@@ -44,6 +44,20 @@ int lve_model_context(int port, int context, int *ds_active, int *us_active, int
 int lve_model_violations(void);
 int lve_model_blocks(void);
 
+/* KEY STORE PROTECTION */
+void lve_model_key_flip(int port, int row, int bit);      /* backdoor flip of stored bit 0..143 of row 0..257 */
+int  lve_model_key_row(int port, int row, int *flips0, int *flips1, int *valid, int *poisoned);
+                                                          /* outcome a read would have now: 0 clean, 1 corrected, 2 uncorrectable */
+void lve_model_ecc_settle(int port);                      /* SCRUB_PASSES moved on by two: repairs and poisonings done */
+void lve_model_ecc_counts(int port, uint32_t *corrected_min, uint32_t *corrected_max, uint32_t *uncorrectable);
+int  lve_model_ecc_irq(int *may);                         /* returns the IRQ_STATUS bits that must be set for ECC (14, 15), *may the bits that may be */
+int  lve_model_ecc_last_ok(int port, int word);           /* 1 if an ECC_LAST(port) read value is consistent with the events so far */
+int  lve_model_ecc_ambiguous(void);                       /* commands judged on a doomed slot where the result is a free order */
+int  lve_model_ecc_alternative(void);                     /* the other result a free order allows for the last command, -1 if none */
+uint32_t lve_model_ecc_uncorrectable_max(int port);       /* uncorrectable count plus poisonings not yet certain */
+uint32_t lve_model_ecc_ctrl(void);                        /* ECC_CTRL read value */
+uint32_t lve_model_ecc_inject(void);                      /* ECC_INJECT read value */
+
 /* PRIMITIVES */
 int lve_model_aes(const uint32_t *key, const uint32_t *block, uint32_t *cipher);
 void lve_model_counter_block(int dir, uint64_t fcnt, uint32_t index, uint32_t *block);

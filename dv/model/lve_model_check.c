@@ -47,6 +47,392 @@ static int fragment8(int port, int dir, int port_id, int offset, uint64_t fcnt, 
 
 static int flags_class(int flags) { return (flags & LVE_BEAT_CLASS_MASK) >> LVE_BEAT_CLASS_SHIFT; }
 
+/* KEY STORE PROTECTION */
+static int entry_word(int onu, int bcast, int encrypt, int slot) {
+  return onu | (bcast << 8) | (encrypt << 9) | (slot << 12);
+}
+
+static int key_command(int opcode, int port, int onu, int bcast, int slot, const uint32_t *key,
+                       uint64_t frame) {
+  int read_word = 0;
+  return lve_model_command(opcode, port, 0, entry_word(onu, bcast, 0, slot), key, frame,
+                           &read_word);
+}
+
+static int row_state(int port, int row, int *flips0, int *flips1, int *valid, int *poisoned) {
+  return lve_model_key_row(port, row, flips0, flips1, valid, poisoned);
+}
+
+static uint32_t inject_word(int pos_a, int pos_b, int flip_a, int flip_b, int port) {
+  return (uint32_t)pos_a | ((uint32_t)pos_b << 8) | ((uint32_t)flip_a << 16) |
+         ((uint32_t)flip_b << 17) | ((uint32_t)port << 24) | (1u << 31);
+}
+
+static uint32_t last_word(int row, int halves, int uncorrectable, int source) {
+  return (1u << 31) | (uint32_t)row | ((uint32_t)halves << 9) | ((uint32_t)uncorrectable << 12) |
+         ((uint32_t)source << 13);
+}
+
+static uint64_t expected_lanes(const uint32_t *key, uint64_t fcnt, uint32_t index,
+                               uint64_t payload) {
+  uint32_t counter[4], stream[4];
+  lve_model_counter_block(0, fcnt, index, counter);
+  lve_model_aes(key, counter, stream);
+  for (int lane = 0; lane < 8; lane++) {
+    int bit = 127 - 8 * lane;
+    payload ^= (uint64_t)((stream[bit / 32] >> (bit % 32 - 7)) & 0xFF) << (8 * lane);
+  }
+  return payload;
+}
+
+static int ecc_offset;
+
+/* one-beat DS fragment in frame 21 of port 0 */
+static int ds_fragment(int port_id, uint64_t payload, uint64_t *out) {
+  int flags = fragment8(0, 0, port_id, ecc_offset, 21, payload, out);
+  ecc_offset += 8;
+  return flags;
+}
+
+static void ecc_cases(void) {
+  const uint32_t key_1[4] = {0x01010101, 0x02020202, 0x03030303, 0x04040404};
+  const uint32_t key_2[4] = {0x11111111, 0x12121212, 0x13131313, 0x14141414};
+  uint32_t corrected_min, corrected_max, uncorrectable;
+  int flips0, flips1, valid, poisoned, may, must, outcome, flags, read_word;
+  uint64_t out;
+  uint32_t keys[12][4];
+
+  for (int index = 0; index < 12; index++)
+    for (int word = 0; word < 4; word++) keys[index][word] = 0xA0000000u + 16u * index + word;
+
+  lve_model_init(2);
+  lve_model_set_ready(1);
+  ecc_offset = 0;
+
+  /* reset values */
+  check(lve_model_ecc_ctrl() == 0x04000001u, "ECC_CTRL reset", 0x04000001u, lve_model_ecc_ctrl());
+  check(lve_model_ecc_inject() == 0, "ECC_INJECT reset", 0, lve_model_ecc_inject());
+  outcome = row_state(0, 257, &flips0, &flips1, &valid, &poisoned);
+  check(outcome == 0 && !valid && !poisoned, "broadcast row clean out of reset", 0,
+        (uint64_t)outcome);
+  lve_model_write(LVE_ECC_CTRL, 0xFFFFFFFF);
+  check(lve_model_ecc_ctrl() == 0xFFFF0001u, "ECC_CTRL fields", 0xFFFF0001u, lve_model_ecc_ctrl());
+  lve_model_write(LVE_ECC_CTRL, 0x00080000);
+  check(lve_model_ecc_ctrl() == 0x00080000u, "ECC_CTRL scrub off", 0x00080000u,
+        lve_model_ecc_ctrl());
+  check(lve_model_ecc_last_ok(0, 0) == 1, "ECC_LAST zero with no event", 1,
+        lve_model_ecc_last_ok(0, 0));
+
+  /* ONUs 1 to 8 encrypt through port IDs 0x101 to 0x108 */
+  for (int onu = 1; onu <= 8; onu++) {
+    lve_model_command(LVE_OP_INSERT, 0, 0x100 + onu, entry_word(onu, 0, 1, 0), key_1, 0,
+                      &read_word);
+    check(key_command(LVE_OP_KEY_LOAD, 0, onu, 0, 0, keys[onu], 0) == LVE_RES_OK, "load A", 0, 1);
+  }
+  mark(0, 0, 20);
+  mark(0, 0, 21);
+
+  /* one flip in half 0: corrected, same output, counted */
+  lve_model_key_flip(0, 2, 0);
+  outcome = row_state(0, 2, &flips0, &flips1, &valid, &poisoned);
+  check(outcome == 1 && flips0 == 1 && flips1 == 0 && valid && !poisoned, "flip bit 0 corrected",
+        1, (uint64_t)outcome);
+  must = lve_model_ecc_irq(&may);
+  check(must == 0 && may == (1 << 14), "IRQ 14 may after a flip", 1 << 14, (uint64_t)may);
+  uint32_t index = (uint32_t)ecc_offset / 8;
+  flags = ds_fragment(0x101, 0x5555aaaa5555aaaaull, &out);
+  check(flags_class(flags) == LVE_CLASS_NONE && (flags & LVE_BEAT_CRYPT), "corrected read passes",
+        0, flags_class(flags));
+  uint64_t want = expected_lanes(keys[1], 21, index, 0x5555aaaa5555aaaaull);
+  check(out == want, "corrected key output", want, out);
+  lve_model_ecc_counts(0, &corrected_min, &corrected_max, &uncorrectable);
+  check(corrected_min == 1 && corrected_max == 1 && uncorrectable == 0, "first read counted", 1,
+        corrected_max);
+  must = lve_model_ecc_irq(&may);
+  check(must == (1 << 14), "IRQ 14 must after a counted read", 1 << 14, (uint64_t)must);
+  ds_fragment(0x101, 0, &out);
+  lve_model_ecc_counts(0, &corrected_min, &corrected_max, &uncorrectable);
+  check(corrected_min == 1 && corrected_max == 2, "second read may count", 2, corrected_max);
+  check(lve_model_ecc_last_ok(0, (int)last_word(2, 1, 0, 0)), "ECC_LAST fragment half 0", 1, 0);
+  check(lve_model_ecc_last_ok(0, (int)last_word(2, 1, 0, 1)), "ECC_LAST scrub half 0", 1, 0);
+  check(!lve_model_ecc_last_ok(0, (int)last_word(2, 2, 0, 0)), "ECC_LAST wrong half", 0, 1);
+  check(!lve_model_ecc_last_ok(0, (int)last_word(2, 1, 1, 0)), "ECC_LAST wrong kind", 0, 1);
+  check(!lve_model_ecc_last_ok(0, (int)last_word(2, 1, 0, 2)), "ECC_LAST no corrected repair", 0,
+        1);
+  check(!lve_model_ecc_last_ok(0, (int)last_word(3, 1, 0, 0)), "ECC_LAST wrong row", 0, 1);
+  check(!lve_model_ecc_last_ok(0, 0), "ECC_LAST empty after an event", 0, 1);
+  check(!lve_model_ecc_last_ok(1, (int)last_word(2, 1, 0, 0)), "ECC_LAST other port", 0, 1);
+
+  /* settle: k = 1 row, read twice, so the count grows to between 1 and 1 + 2 */
+  lve_model_ecc_settle(0);
+  lve_model_ecc_counts(0, &corrected_min, &corrected_max, &uncorrectable);
+  check(corrected_min == 1 && corrected_max == 3, "settle bounds of a read row", 3,
+        corrected_max);
+  outcome = row_state(0, 2, &flips0, &flips1, &valid, &poisoned);
+  check(outcome == 0 && flips0 == 0, "settle repairs", 0, (uint64_t)outcome);
+
+  /* one flip in each half: corrected; two unread rows and one invalid row at settle */
+  lve_model_key_flip(0, 4, 140);
+  lve_model_key_flip(0, 4, 141);
+  outcome = row_state(0, 4, &flips0, &flips1, &valid, &poisoned);
+  check(outcome == 1 && flips0 == 1 && flips1 == 1, "one flip per half corrected", 1,
+        (uint64_t)outcome);
+  index = (uint32_t)ecc_offset / 8;
+  ds_fragment(0x102, 0x1234, &out);
+  want = expected_lanes(keys[2], 21, index, 0x1234);
+  check(out == want, "two corrected halves output", want, out);
+  check(lve_model_ecc_last_ok(0, (int)last_word(4, 3, 0, 0)), "ECC_LAST both halves", 1, 0);
+  lve_model_key_flip(0, 6, 127);
+  lve_model_key_flip(0, 8, 128);
+  lve_model_key_flip(0, 100, 5);
+  lve_model_ecc_settle(0);
+
+  /* the scrubber may also have counted row 4 between its two flips */
+  lve_model_ecc_counts(0, &corrected_min, &corrected_max, &uncorrectable);
+  check(corrected_min == 1 + 3 && corrected_max == 3 + 3 + 1 + 1, "settle bounds of three rows",
+        8, corrected_max);
+  outcome = row_state(0, 100, &flips0, &flips1, &valid, &poisoned);
+  check(outcome == 1 && !valid, "invalid slot keeps its flip", 1, (uint64_t)outcome);
+
+  /* a flip undone before the scrubber gets there may or may not be counted */
+  lve_model_key_flip(0, 6, 9);
+  lve_model_key_flip(0, 6, 9);
+  outcome = row_state(0, 6, &flips0, &flips1, &valid, &poisoned);
+  check(outcome == 0, "flip undone", 0, (uint64_t)outcome);
+  lve_model_ecc_settle(0);
+  lve_model_ecc_counts(0, &corrected_min, &corrected_max, &uncorrectable);
+  check(corrected_min == 4 && corrected_max == 9, "undone flip bounds", 9, corrected_max);
+
+  /* two flips in half 0 of an active slot: the fragment is a key error and poisons it */
+  lve_model_key_flip(0, 6, 0);
+  lve_model_key_flip(0, 6, 2);
+  outcome = row_state(0, 6, &flips0, &flips1, &valid, &poisoned);
+  check(outcome == 2 && flips0 == 2 && valid && !poisoned, "two flips in a half", 2,
+        (uint64_t)outcome);
+  must = lve_model_ecc_irq(&may);
+  check((may & (1 << 15)) && !(must & (1 << 15)), "IRQ 15 may before poisoning", 1 << 15,
+        (uint64_t)may);
+  flags = ds_fragment(0x103, 0, &out);
+  check(flags_class(flags) == LVE_CLASS_KEY && (flags & LVE_BEAT_DROPPED), "uncorrectable read",
+        LVE_CLASS_KEY, flags_class(flags));
+  outcome = row_state(0, 6, &flips0, &flips1, &valid, &poisoned);
+  check(!valid && poisoned, "fragment poisons", 1, (uint64_t)poisoned);
+  lve_model_ecc_counts(0, &corrected_min, &corrected_max, &uncorrectable);
+  check(uncorrectable == 1, "one poisoning", 1, uncorrectable);
+  must = lve_model_ecc_irq(&may);
+  check(must & (1 << 15), "IRQ 15 must after poisoning", 1 << 15, (uint64_t)must);
+  check(lve_model_ecc_last_ok(0, (int)last_word(6, 1, 1, 0)), "ECC_LAST poisoning read", 1, 0);
+  flags = ds_fragment(0x103, 0, &out);
+  check(flags_class(flags) == LVE_CLASS_KEY, "poisoned slot is a key error", LVE_CLASS_KEY,
+        flags_class(flags));
+  lve_model_ecc_counts(0, &corrected_min, &corrected_max, &uncorrectable);
+  check(uncorrectable == 1, "poisoned once", 1, uncorrectable);
+
+  /* a poisoned slot in use cannot be reloaded */
+  check(key_command(LVE_OP_KEY_LOAD, 0, 3, 0, 0, keys[3], 0) == LVE_RES_IN_USE,
+        "load into a poisoned active slot", LVE_RES_IN_USE, 0);
+  check(key_command(LVE_OP_ANNOUNCE, 0, 3, 0, 1, key_1, 30) == LVE_RES_EMPTY,
+        "announce onto an empty slot B", LVE_RES_EMPTY, 0);
+  check(key_command(LVE_OP_KEY_LOAD, 0, 3, 0, 1, keys[9], 0) == LVE_RES_OK, "recover into B", 0,
+        1);
+  check(key_command(LVE_OP_ANNOUNCE, 0, 3, 0, 1, key_1, 22) == LVE_RES_OK, "announce B", 0, 1);
+  mark(0, 0, 22);
+  ecc_offset = 0;
+  flags = fragment8(0, 0, 0x103, ecc_offset, 22, 0, &out);
+  ecc_offset += 8;
+  check(flags_class(flags) == LVE_CLASS_NONE, "switched away from the poisoned slot", 0,
+        flags_class(flags));
+  int ds_active, us_active, record, target, ds_taken, us_taken;
+  uint64_t frame, end;
+  lve_model_context(0, 3, &ds_active, &us_active, &record, &target, &ds_taken, &us_taken, &frame,
+                    &end);
+  check(ds_active == 1 && ds_taken && !us_taken, "DS took the switch", 1, (uint64_t)ds_active);
+
+  /* a load into the poisoned target of an untaken switch is accepted */
+  check(key_command(LVE_OP_KEY_LOAD, 0, 4, 0, 1, keys[10], 0) == LVE_RES_OK, "load ONU 4 B", 0, 1);
+  check(key_command(LVE_OP_ANNOUNCE, 0, 4, 0, 1, key_1, 40) == LVE_RES_OK, "announce ONU 4 B", 0,
+        1);
+  lve_model_key_flip(0, 9, 1);
+  lve_model_key_flip(0, 9, 3);
+  int ambiguous = lve_model_ecc_ambiguous();
+  check(key_command(LVE_OP_KEY_LOAD, 0, 4, 0, 1, keys[10], 0) == LVE_RES_PENDING &&
+            lve_model_ecc_ambiguous() == ambiguous + 1 &&
+            lve_model_ecc_alternative() == LVE_RES_OK,
+        "load into a doomed untaken target is a free order", LVE_RES_PENDING, 0);
+  lve_model_ecc_counts(0, &corrected_min, &corrected_max, &uncorrectable);
+  check(lve_model_ecc_uncorrectable_max(0) == uncorrectable + 1, "doomed slot may be poisoned",
+        uncorrectable + 1, lve_model_ecc_uncorrectable_max(0));
+  lve_model_ecc_settle(0);
+  lve_model_ecc_counts(0, &corrected_min, &corrected_max, &uncorrectable);
+  check(uncorrectable == 2, "settle poisons the doomed slot", 2, uncorrectable);
+  check(lve_model_ecc_last_ok(0, (int)last_word(9, 2, 1, 1)), "ECC_LAST scrub poisoning", 1, 0);
+  check(lve_model_ecc_last_ok(0, (int)last_word(6, 1, 1, 0)), "ECC_LAST older poisoning", 1, 0);
+  check(key_command(LVE_OP_ANNOUNCE, 0, 4, 0, 1, key_1, 41) == LVE_RES_EMPTY,
+        "announce onto a poisoned slot", LVE_RES_EMPTY, 0);
+  check(key_command(LVE_OP_KEY_LOAD, 0, 4, 0, 1, keys[10], 0) == LVE_RES_OK &&
+            lve_model_ecc_alternative() == -1,
+        "load into a poisoned untaken target", LVE_RES_OK, 0);
+  outcome = row_state(0, 9, &flips0, &flips1, &valid, &poisoned);
+  check(outcome == 0 && valid && !poisoned, "load clears poisoned", 0, (uint64_t)poisoned);
+
+  /* announcement onto a doomed slot */
+  check(key_command(LVE_OP_KEY_LOAD, 0, 5, 0, 1, keys[11], 0) == LVE_RES_OK, "load ONU 5 B", 0, 1);
+  lve_model_key_flip(0, 11, 130);
+  lve_model_key_flip(0, 11, 132);
+  ambiguous = lve_model_ecc_ambiguous();
+  check(key_command(LVE_OP_ANNOUNCE, 0, 5, 0, 1, key_1, 50) == LVE_RES_OK &&
+            lve_model_ecc_ambiguous() == ambiguous + 1 &&
+            lve_model_ecc_alternative() == LVE_RES_EMPTY,
+        "announce onto a doomed slot is a free order", LVE_RES_OK, 0);
+
+  /* injection: two positions in half 1, used by the next accepted load of port 0 only */
+  lve_model_write(LVE_ECC_INJECT, (int)inject_word(1, 3, 1, 1, 0));
+  check(lve_model_ecc_inject() == inject_word(1, 3, 1, 1, 0), "ECC_INJECT armed",
+        inject_word(1, 3, 1, 1, 0), lve_model_ecc_inject());
+  check(key_command(LVE_OP_KEY_LOAD, 1, 1, 0, 0, key_2, 0) == LVE_RES_OK, "load on port 1", 0, 1);
+  outcome = row_state(1, 2, &flips0, &flips1, &valid, &poisoned);
+  check(outcome == 0 && valid, "other port not flipped", 0, (uint64_t)outcome);
+  check(key_command(LVE_OP_KEY_LOAD, 0, 1, 0, 0, keys[1], 0) == LVE_RES_IN_USE,
+        "refused load", LVE_RES_IN_USE, 0);
+  check(lve_model_ecc_inject() >> 31, "refused load leaves it armed", 1, 0);
+  check(key_command(LVE_OP_KEY_LOAD, 0, 6, 0, 1, key_2, 0) == LVE_RES_OK, "injected load", 0, 1);
+  outcome = row_state(0, 13, &flips0, &flips1, &valid, &poisoned);
+  check(outcome == 2 && flips0 == 0 && flips1 == 2 && valid && !poisoned,
+        "injected two flips in half 1", 2, (uint64_t)outcome);
+  check(lve_model_ecc_inject() == (inject_word(1, 3, 1, 1, 0) & ~(1u << 31)), "load disarms",
+        inject_word(1, 3, 1, 1, 0) & ~(1u << 31), lve_model_ecc_inject());
+  check(key_command(LVE_OP_KEY_LOAD, 0, 7, 0, 1, key_2, 0) == LVE_RES_OK, "next load", 0, 1);
+  outcome = row_state(0, 15, &flips0, &flips1, &valid, &poisoned);
+  check(outcome == 0, "next load clean", 0, (uint64_t)outcome);
+
+  /* equal positions flip once, position B alone, positions above 143 flip nothing */
+  lve_model_write(LVE_ECC_INJECT, (int)inject_word(7, 7, 1, 1, 0));
+  key_command(LVE_OP_KEY_LOAD, 0, 8, 0, 1, key_2, 0);
+  outcome = row_state(0, 17, &flips0, &flips1, &valid, &poisoned);
+  check(outcome == 1 && flips1 == 1 && flips0 == 0, "equal positions flip once", 1,
+        (uint64_t)flips1);
+  lve_model_write(LVE_ECC_INJECT, (int)inject_word(3, 143, 0, 1, 0));
+  key_command(LVE_OP_KEY_LOAD, 0, 9, 0, 1, key_2, 0);
+  outcome = row_state(0, 19, &flips0, &flips1, &valid, &poisoned);
+  check(outcome == 1 && flips1 == 1 && flips0 == 0, "position B only", 1, (uint64_t)flips1);
+  lve_model_write(LVE_ECC_INJECT, (int)inject_word(144, 200, 1, 1, 0));
+  key_command(LVE_OP_KEY_LOAD, 0, 10, 0, 1, key_2, 0);
+  outcome = row_state(0, 21, &flips0, &flips1, &valid, &poisoned);
+  check(outcome == 0, "positions above 143", 0, (uint64_t)outcome);
+  check(!(lve_model_ecc_inject() >> 31), "load with no flip still disarms", 0, 1);
+
+  /* an accepted load into a doomed slot may come before or after its poisoning */
+  lve_model_ecc_counts(0, &corrected_min, &corrected_max, &uncorrectable);
+  uint32_t poison_max = lve_model_ecc_uncorrectable_max(0);
+  ambiguous = lve_model_ecc_ambiguous();
+  check(key_command(LVE_OP_KEY_LOAD, 0, 6, 0, 1, key_1, 0) == LVE_RES_OK &&
+            lve_model_ecc_ambiguous() == ambiguous + 1,
+        "reload of a doomed slot is a free order", ambiguous + 1, lve_model_ecc_ambiguous());
+  outcome = row_state(0, 13, &flips0, &flips1, &valid, &poisoned);
+  check(outcome == 0 && valid && !poisoned, "reload writes a clean row", 0, (uint64_t)outcome);
+  check(lve_model_ecc_uncorrectable_max(0) == poison_max, "the lost poisoning stays possible",
+        poison_max, lve_model_ecc_uncorrectable_max(0));
+  uint32_t reload_min, reload_max, reload_uncorrectable;
+  lve_model_ecc_counts(0, &reload_min, &reload_max, &reload_uncorrectable);
+  check(reload_uncorrectable == uncorrectable, "reload does not count a poisoning", uncorrectable,
+        reload_uncorrectable);
+
+  /* zeroize disarms, clears poisoned and flips */
+  lve_model_write(LVE_ECC_INJECT, (int)inject_word(0, 2, 1, 1, 0));
+  ambiguous = lve_model_ecc_ambiguous();
+  check(key_command(LVE_OP_ZEROIZE, 0, 0, 0, 0, key_2, 0) == LVE_RES_OK, "zeroize", 0, 1);
+  check(!(lve_model_ecc_inject() >> 31), "zeroize disarms", 0, 1);
+  check(lve_model_ecc_ambiguous() == ambiguous + 1, "zeroize of a doomed slot", ambiguous + 1,
+        lve_model_ecc_ambiguous());
+  int dirty = 0;
+  for (int row = 0; row < 258; row++) {
+    outcome = row_state(0, row, &flips0, &flips1, &valid, &poisoned);
+    if (outcome != 0 || valid || poisoned) dirty++;
+  }
+  check(dirty == 0, "zeroize leaves clean empty rows", 0, (uint64_t)dirty);
+  check(key_command(LVE_OP_KEY_LOAD, 0, 1, 0, 0, keys[1], 0) == LVE_RES_OK, "load after zeroize",
+        0, 1);
+  outcome = row_state(0, 2, &flips0, &flips1, &valid, &poisoned);
+  check(outcome == 0, "no injection after zeroize", 0, (uint64_t)outcome);
+
+  /* broadcast row in the flops, and a reuse error that may read it */
+  lve_model_command(LVE_OP_INSERT, 0, 0x1FF, entry_word(0, 1, 1, 0), key_1, 0, &read_word);
+  check(key_command(LVE_OP_KEY_LOAD, 0, 0, 1, 0, keys[0], 0) == LVE_RES_OK, "load broadcast A", 0,
+        1);
+  mark(0, 0, 21);
+  mark(0, 0, 22);
+  lve_model_key_flip(0, 256, 131);
+  lve_model_ecc_counts(0, &corrected_min, &corrected_max, &uncorrectable);
+  uint32_t base_min = corrected_min, base_max = corrected_max;
+  out = 0;
+  flags = fragment8(0, 0, 0x1FF, 64, 22, 0x77, &out);
+  want = expected_lanes(keys[0], 22, 8, 0x77);
+  check(flags_class(flags) == LVE_CLASS_NONE && out == want, "broadcast row corrected", want,
+        out);
+  mark(0, 0, 10);
+  mark(0, 0, 11);
+  flags = fragment8(0, 0, 0x1FF, 0, 11, 0x77, &out);
+  lve_model_ecc_counts(0, &corrected_min, &corrected_max, &uncorrectable);
+  check(flags_class(flags) == LVE_CLASS_REUSE && corrected_min == base_min + 1 &&
+            corrected_max == base_max + 2,
+        "counts after a second read", base_max + 2, corrected_max);
+  check(lve_model_ecc_last_ok(0, (int)last_word(256, 2, 0, 0)), "ECC_LAST broadcast row", 1, 0);
+
+  /* clearing IRQ 14 with an error still unsettled keeps it possible, not required */
+  lve_model_write(LVE_IRQ_STATUS, 1 << 14);
+  must = lve_model_ecc_irq(&may);
+  check(!(must & (1 << 14)) && (may & (1 << 14)), "IRQ 14 after clear with a pending row",
+        1 << 14, (uint64_t)may);
+  lve_model_ecc_settle(0);
+  must = lve_model_ecc_irq(&may);
+  check(!(must & (1 << 14)), "settle of a row counted before the clear", 0, (uint64_t)must);
+  lve_model_write(LVE_IRQ_STATUS, 3 << 14);
+  must = lve_model_ecc_irq(&may);
+  check(must == 0 && may == 0, "IRQ clear with nothing pending", 0, (uint64_t)may);
+  lve_model_key_flip(0, 2, 77);
+  lve_model_ecc_settle(0);
+  must = lve_model_ecc_irq(&may);
+  check(must == (1 << 14), "settle of a row flipped after the clear", 1 << 14, (uint64_t)must);
+
+  /* US: an uncorrectable row of the active slot flags the fragment under class key */
+  {
+    uint64_t user;
+    int keep, last;
+    uint64_t burst = (1ull << 63) | (64ull << 18) | (1ull << 36);
+    lve_model_command(LVE_OP_INSERT, 1, 0x101, entry_word(1, 0, 1, 0), key_1, 0, &read_word);
+    mark(1, 1, 5);
+    mark(1, 1, 6);
+    lve_model_beat(1, 1, 0, 0, 1, burst, &out, &keep, &last, &user);
+    uint64_t us_desc = desc(0x101, 8, 0, 6) | (1ull << 49);
+    flags = lve_model_beat(1, 1, 0x99, 0xFF, 1, us_desc, &out, &keep, &last, &user);
+    check(flags_class(flags) == LVE_CLASS_NONE && (flags & LVE_BEAT_CRYPT), "US clean read", 0,
+          flags_class(flags));
+    lve_model_key_flip(1, 2, 64);
+    lve_model_key_flip(1, 2, 66);
+    flags = lve_model_beat(1, 1, 0x99, 0xFF, 1, desc(0x101, 8, 8, 6) | (1ull << 49), &out, &keep,
+                           &last, &user);
+    check(flags_class(flags) == LVE_CLASS_KEY && !(flags & LVE_BEAT_DROPPED) && out == 0x99 &&
+              ((user >> 56) & 0x1F) == (0x10 | LVE_CLASS_KEY) && ((user >> 49) & 3) == 1,
+          "US uncorrectable read flagged", LVE_CLASS_KEY, flags_class(flags));
+    outcome = row_state(1, 2, &flips0, &flips1, &valid, &poisoned);
+    lve_model_ecc_counts(1, &corrected_min, &corrected_max, &uncorrectable);
+    check(poisoned && !valid && uncorrectable == 1, "US read poisons", 1, uncorrectable);
+  }
+
+  /* reset */
+  lve_model_write(LVE_ECC_INJECT, (int)inject_word(0, 2, 1, 1, 0));
+  lve_model_reset();
+  lve_model_ecc_counts(0, &corrected_min, &corrected_max, &uncorrectable);
+  check(corrected_min == 0 && corrected_max == 0 && uncorrectable == 0, "counts reset", 0,
+        corrected_max);
+  check(lve_model_ecc_inject() == 0 && lve_model_ecc_ctrl() == 0x04000001u,
+        "ECC registers reset", 0, lve_model_ecc_inject());
+  must = lve_model_ecc_irq(&may);
+  check(must == 0 && may == 0, "IRQ reset", 0, (uint64_t)may);
+  check(lve_model_ecc_last_ok(0, 0) && !lve_model_ecc_last_ok(0, (int)last_word(2, 1, 0, 0)),
+        "ECC_LAST reset", 1, 0);
+}
+
 int main(void) {
   /* FIPS-197 appendix C.1 */
   const uint32_t kat_key[4] = {0x0c0d0e0f, 0x08090a0b, 0x04050607, 0x00010203};
@@ -238,6 +624,8 @@ int main(void) {
     lve_model_counter(0, 0, LVE_CLASS_NONE, &frags, &bytes);
     check(bytes == none_bytes + 12, "bytes sent up to the fault", none_bytes + 12, bytes);
   }
+
+  ecc_cases();
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0 || passed == 0;
