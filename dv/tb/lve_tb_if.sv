@@ -3,6 +3,12 @@ interface lve_tb_ctl_if (
 );
   logic            rst_n;
   longint unsigned cycle;
+
+  // KEY STORE BACKDOOR
+  bit                                  flip_request;
+  int unsigned                         flip_port;
+  int unsigned                         flip_row;
+  logic [lve_pkg::ECC_CODE_W-1:0]      flip_mask;  // stored positions to invert
 endinterface
 
 interface lve_stream_if (

@@ -54,6 +54,25 @@ package lve_tb_pkg;
   );
   import "DPI-C" function int lve_model_violations();
   import "DPI-C" function int lve_model_blocks();
+  import "DPI-C" function void lve_model_key_flip(input int port, input int row, input int position);
+  import "DPI-C" function int lve_model_key_row(
+    input int port,
+    input int row,
+    output int flips0,
+    output int flips1,
+    output int valid,
+    output int poisoned
+  );
+  import "DPI-C" function void lve_model_ecc_settle(input int port);
+  import "DPI-C" function void lve_model_ecc_counts(
+    input int port,
+    output int unsigned corrected_min,
+    output int unsigned corrected_max,
+    output int unsigned uncorrectable
+  );
+  import "DPI-C" function int lve_model_ecc_irq(output int may);
+  import "DPI-C" function int lve_model_ecc_last_ok(input int port, input int word);
+  import "DPI-C" function int lve_model_ecc_ambiguous();
 
   // REGISTER MAP
   import "DPI-C" function int lve_reg(input string name);
@@ -73,6 +92,20 @@ package lve_tb_pkg;
   import "DPI-C" function int lve_reg_cmd_busy(input int word);
   import "DPI-C" function int lve_reg_cmd_done(input int word);
   import "DPI-C" function int lve_reg_cmd_result(input int word);
+  import "DPI-C" function int lve_reg_ecc_corr(input int port);
+  import "DPI-C" function int lve_reg_ecc_uncorr(input int port);
+  import "DPI-C" function int lve_reg_ecc_last(input int port);
+  import "DPI-C" function int lve_reg_scrub_passes(input int port);
+  import "DPI-C" function int lve_reg_ecc_row(input int onu, input int bcast, input int slot);
+  import "DPI-C" function int lve_reg_ecc_ctrl(input int enable, input int interval);
+  import "DPI-C" function int lve_reg_ecc_inject(input int pos_a, input int pos_b, input int flip_a,
+                                                 input int flip_b, input int port);
+  import "DPI-C" function int lve_reg_ecc_inject_armed(input int word);
+  import "DPI-C" function int lve_reg_ecc_last_recorded(input int word);
+  import "DPI-C" function int lve_reg_ecc_last_row(input int word);
+  import "DPI-C" function int lve_reg_ecc_last_halves(input int word);
+  import "DPI-C" function int lve_reg_ecc_last_uncorrectable(input int word);
+  import "DPI-C" function int lve_reg_ecc_last_source(input int word);
 
   // BEAT FLAGS OF THE MODEL
   localparam int BEAT_EMIT = 1 << 0;
@@ -1107,6 +1140,103 @@ package lve_tb_pkg;
       direction_kind: cross direction, mark_kind;
     endgroup
 
+    // KEY STORE PROTECTION
+    // Flips are coded as 4 x count + halves, with bit h of halves set for a flip in half h.
+    localparam int ECC_BACKDOOR = 0;
+    localparam int ECC_INJECTED = 1;
+
+    localparam int CASE_INJECT_NOTHING = 0;      // every enabled position above 143
+    localparam int CASE_INJECT_SAME = 1;         // two equal positions flip one bit
+    localparam int CASE_INJECT_REFUSED = 2;      // a refused load leaves the port armed
+    localparam int CASE_ZEROIZE_ARMED = 3;
+    localparam int CASE_ZEROIZE_ERRORS = 4;      // rows with errors when the sweep starts
+    localparam int CASE_INVALID_ROW = 5;         // flips in a slot that is not valid
+    localparam int CASE_POISONED_ACTIVE = 6;
+    localparam int CASE_POISONED_TARGET = 7;
+    localparam int CASE_POISONED_IDLE = 8;
+    localparam int CASE_POISONED_BROADCAST = 9;
+    localparam int CASE_LOAD_IN_USE = 10;        // load into a poisoned active slot
+    localparam int CASE_LOAD_TARGET = 11;        // load into a poisoned untaken target
+    localparam int CASE_ANNOUNCE_EMPTY = 12;     // announcement onto a poisoned slot
+    localparam int CASE_REPAIR_RACE = 13;        // load right behind a corrected read of its row
+
+    // ECC_LAST as read, kind 2 x source + uncorrectable
+    covergroup ecc_event_cg with function sample(int kind, int halves, bit bcast);
+      option.per_instance = 1;
+      kind_cp: coverpoint kind {
+        bins fragment_corrected = {0};
+        bins fragment_uncorrectable = {1};
+        bins scrub_corrected = {2};
+        bins scrub_uncorrectable = {3};
+        // A repair counts its own read only when that read is uncorrectable. Only a flip
+        // between the read that asked for the repair and the repair itself makes it so.
+        ignore_bins repair_corrected = {4};
+        ignore_bins repair_uncorrectable = {5};
+      }
+      halves_cp: coverpoint halves {
+        bins half_0 = {1};
+        bins half_1 = {2};
+        bins both = {3};
+      }
+      row_kind: coverpoint bcast {
+        bins unicast = {0};
+        bins broadcast = {1};
+      }
+    endgroup
+
+    covergroup ecc_flip_cg with function sample(int method, int flips, int count, int halves,
+                                                bit bcast);
+      option.per_instance = 1;
+      method_cp: coverpoint method {
+        bins backdoor = {ECC_BACKDOOR};
+        bins injected = {ECC_INJECTED};
+      }
+      flips_cp: coverpoint flips {
+        bins one_half_0 = {5};
+        bins one_half_1 = {6};
+        bins two_half_0 = {9};
+        bins two_half_1 = {10};
+        bins two_split = {11};
+      }
+      count_cp: coverpoint count {
+        bins one = {1};
+        bins two = {2};
+      }
+      halves_cp: coverpoint halves {
+        bins half_0 = {1};
+        bins half_1 = {2};
+        bins both = {3};
+      }
+      row_kind: coverpoint bcast {
+        bins unicast = {0};
+        bins broadcast = {1};
+      }
+      method_flips: cross method_cp, flips_cp;
+      method_row: cross method_cp, row_kind;
+      count_row: cross count_cp, row_kind;
+      halves_row: cross halves_cp, row_kind;
+    endgroup
+
+    covergroup ecc_case_cg with function sample(int code);
+      option.per_instance = 1;
+      case_kind: coverpoint code {
+        bins inject_nothing = {CASE_INJECT_NOTHING};
+        bins inject_same = {CASE_INJECT_SAME};
+        bins inject_refused = {CASE_INJECT_REFUSED};
+        bins zeroize_armed = {CASE_ZEROIZE_ARMED};
+        bins zeroize_errors = {CASE_ZEROIZE_ERRORS};
+        bins invalid_row = {CASE_INVALID_ROW};
+        bins poisoned_active = {CASE_POISONED_ACTIVE};
+        bins poisoned_target = {CASE_POISONED_TARGET};
+        bins poisoned_idle = {CASE_POISONED_IDLE};
+        bins poisoned_broadcast = {CASE_POISONED_BROADCAST};
+        bins load_in_use = {CASE_LOAD_IN_USE};
+        bins load_target = {CASE_LOAD_TARGET};
+        bins announce_empty = {CASE_ANNOUNCE_EMPTY};
+        bins repair_race = {CASE_REPAIR_RACE};
+      }
+    endgroup
+
     function new();
       outcome_cg = new();
       length_cg = new();
@@ -1115,6 +1245,32 @@ package lve_tb_pkg;
       result_cg = new();
       hold_cg = new();
       mark_cg = new();
+      ecc_event_cg = new();
+      ecc_flip_cg = new();
+      ecc_case_cg = new();
+    endfunction
+
+    function void ecc_flips(int method, logic [ECC_CODE_W-1:0] mask, bit bcast);
+      int count = 0;
+      int halves = 0;
+      for (int position = 0; position < ECC_CODE_W; position++) begin
+        if (mask[position]) begin
+          count++;
+          halves |= 1 << (position % 2);
+        end
+      end
+      if (count == 0 || count > 2) return;
+      ecc_flip_cg.sample(method, 4 * count + halves, count, halves, bcast);
+    endfunction
+
+    function void ecc_last(int word);
+      ecc_event_cg.sample(2 * lve_reg_ecc_last_source(word) + lve_reg_ecc_last_uncorrectable(word),
+                          lve_reg_ecc_last_halves(word),
+                          lve_reg_ecc_last_row(word) >= int'(ECC_BCAST_ROW));
+    endfunction
+
+    function void ecc_case(int code);
+      ecc_case_cg.sample(code);
     endfunction
 
     function void flush();
@@ -1824,6 +1980,9 @@ package lve_tb_pkg;
     int                   command_mismatches;
     bit                   command_done_seen;
 
+    int                   scrub_interval = SCRUB_INTERVAL_RESET;  // ECC_CTRL interval, 0 taken as 1
+    int                   ecc_last_word[MAX_PORTS];
+
     function new(virtual lve_tb_ctl_if ctl, virtual lve_apb_if apb_vif,
                  virtual lve_stream_if ds_in, virtual lve_stream_if ds_out,
                  virtual lve_stream_if us_in, virtual lve_stream_if us_out, int ports,
@@ -1920,6 +2079,8 @@ package lve_tb_pkg;
         pid_list[port].delete();
       end
       command_done_seen = 1'b0;
+      scrub_interval = SCRUB_INTERVAL_RESET;
+      foreach (ecc_last_word[port]) ecc_last_word[port] = 0;
       ctl.rst_n <= 1'b1;
     endtask
 
@@ -1958,14 +2119,16 @@ package lve_tb_pkg;
     task command(int opcode, int port, int port_id, int entry, logic [127:0] key,
                  longint unsigned frame, output int result, input int expect_result = -1,
                  input bit pause = 1'b1);
-      int expected, expected_read, status, read_word, polls;
-      bit slverr;
-      int rdata;
-      int context_index = -1;
-      bit [1:0] taken;
       gate[port] = pause;
       if (traffic_on && pause) repeat (20) @(posedge ctl.clk);
+      command_arguments(opcode, port_id, entry, key, frame);
+      command_start(opcode, port, port_id, entry, key, frame, result, expect_result);
+      gate[port] = 1'b0;
+    endtask
 
+    // The argument registers alone, so that a test can write CMD at a cycle of its choice.
+    task command_arguments(int opcode, int port_id, int entry, logic [127:0] key,
+                           longint unsigned frame);
       apb.write(reg_addr("CMD_PORT_ID"), port_id);
       apb.write(reg_addr("CMD_ENTRY"), entry);
       if (opcode == lve_reg("OP_ANNOUNCE")) begin
@@ -1977,7 +2140,16 @@ package lve_tb_pkg;
           apb.write(reg_addr($sformatf("KEY%0d", word)), lve_reg_key_word(key, word),
                     3'(lve_reg("KEY_PPROT")));
       end
+    endtask
 
+    // CMD write after the arguments, and the result against the model.
+    task command_start(int opcode, int port, int port_id, int entry, logic [127:0] key,
+                       longint unsigned frame, output int result, input int expect_result = -1);
+      int expected, expected_read, status, read_word, polls;
+      bit slverr;
+      int rdata;
+      int context_index = -1;
+      bit [1:0] taken;
       if (opcode == lve_reg("OP_KEY_LOAD") || opcode == lve_reg("OP_ANNOUNCE")) begin
         context_index = entry & 32'h100 ? BCAST_CONTEXT : entry & 32'h7F;
         taken = coverage.taken(port, context_index);
@@ -2013,7 +2185,6 @@ package lve_tb_pkg;
         lve_log::check_value($sformatf("CMD_READ of %04h", port_id), 32'(expected_read),
                              32'(read_word));
       end
-      gate[port] = 1'b0;
     endtask
 
     task insert(int port, int port_id, int onu, bit bcast, bit encrypt);
@@ -2128,6 +2299,126 @@ package lve_tb_pkg;
       end while (pending);
     endtask
 
+    // KEY STORE PROTECTION
+    task ecc_control(bit enable, int interval);
+      int value;
+      int word = lve_reg_ecc_ctrl(enable, interval);
+      apb.write(reg_addr("ECC_CTRL"), word);
+      apb.read(reg_addr("ECC_CTRL"), value);
+      lve_log::check_value("ECC_CTRL read back", 32'(word), 32'(value));
+      scrub_interval = interval == 0 ? 1 : interval;
+    endtask
+
+    // Inverts stored positions of one row through the backdoor of lve_tb_top. The flip lands at
+    // the falling edge after the request, and the model hears of it at the rising edge after.
+    task key_flip(int port, int row, int positions[$]);
+      logic [ECC_CODE_W-1:0] mask = '0;
+      foreach (positions[index]) mask[positions[index]] = ~mask[positions[index]];
+      @(posedge ctl.clk);
+      ctl.flip_port = port;
+      ctl.flip_row = row;
+      ctl.flip_mask = mask;
+      ctl.flip_request = 1'b1;
+      @(negedge ctl.clk);
+      @(posedge ctl.clk);
+      lve_log::check(!ctl.flip_request, $sformatf("backdoor flip of port %0d row %0d", port, row),
+                     "done", "not taken");
+      ctl.flip_request = 1'b0;
+      foreach (positions[index]) lve_model_key_flip(port, row, positions[index]);
+      coverage.ecc_flips(lve_coverage::ECC_BACKDOOR, mask, row >= int'(ECC_BCAST_ROW));
+    endtask
+
+    task ecc_arm(int port, int position_a, int position_b, bit flip_a, bit flip_b);
+      apb.write(reg_addr("ECC_INJECT"), lve_reg_ecc_inject(position_a, position_b, flip_a, flip_b,
+                                                           port));
+    endtask
+
+    task ecc_armed(output bit armed);
+      int value;
+      apb.read(reg_addr("ECC_INJECT"), value);
+      armed = lve_reg_ecc_inject_armed(value) != 0;
+    endtask
+
+    // ECC_LAST must show an event that the model allows so far. Between settle points the
+    // model may count a fragment's event up to 16 cycles before the engine reads the key, so an
+    // empty ECC_LAST is judged only at a settle point. A new value is sampled.
+    task ecc_read_last(int port, bit settled = 1'b0);
+      int word;
+      apb.read(lve_reg_ecc_last(port), word);
+      if (settled || lve_reg_ecc_last_recorded(word))
+        lve_log::check(lve_model_ecc_last_ok(port, word) != 0, $sformatf("port %0d ECC_LAST", port),
+                       "an event the model allows", $sformatf("0x%08h", word));
+      if (word != ecc_last_word[port] && lve_reg_ecc_last_recorded(word)) coverage.ecc_last(word);
+      ecc_last_word[port] = word;
+    endtask
+
+    // The corrected count lies within the model's bounds, which are exact only at a settle
+    // point or when no row has taken a flip.
+    task ecc_check_counts(int port, bit report = 1'b0);
+      int word;
+      int unsigned corrected, uncorrectable;
+      int unsigned corrected_min, corrected_max, uncorrectable_expected;
+      apb.read(lve_reg_ecc_corr(port), word);
+      corrected = word;
+      apb.read(lve_reg_ecc_uncorr(port), word);
+      uncorrectable = word;
+      lve_model_ecc_counts(port, corrected_min, corrected_max, uncorrectable_expected);
+      lve_log::check(corrected >= corrected_min && corrected <= corrected_max,
+                     $sformatf("port %0d ECC_CORR", port),
+                     $sformatf("%0d to %0d", corrected_min, corrected_max),
+                     $sformatf("%0d", corrected));
+      lve_log::check_value($sformatf("port %0d ECC_UNCORR", port), uncorrectable_expected,
+                           uncorrectable);
+      ecc_read_last(port, 1'b1);
+      if (report && (corrected != 0 || uncorrectable != 0))
+        lve_log::note($sformatf("port %0d: %0d corrected (%0d to %0d), %0d poisoned, ECC_LAST %08h",
+                                port, corrected, corrected_min, corrected_max, uncorrectable,
+                                ecc_last_word[port]));
+    endtask
+
+    task ecc_check_irq();
+      int status, allowed;
+      int bits = lve_reg("IRQ_ECC_CORRECTED") | lve_reg("IRQ_ECC_POISONED");
+      int required = lve_model_ecc_irq(allowed);
+      apb.read(reg_addr("IRQ_STATUS"), status);
+      lve_log::check((status & required) == required && (status & bits & ~allowed) == 0,
+                     "IRQ_STATUS key store bits",
+                     $sformatf("0x%0h, at most 0x%0h", required, allowed & bits),
+                     $sformatf("0x%0h", status & bits));
+    endtask
+
+    // Waits until SCRUB_PASSES of every port in the mask has moved on by two, then lets the
+    // model finish its repairs and poisonings and checks the counts. A pass takes at most
+    // 258 * (max(N, 7) + 160) cycles, and the first of the three waited for may be under way.
+    task ecc_settle(longint mask = -1);
+      int start_passes[MAX_PORTS];
+      longint unsigned start = lve_log::now();
+      longint unsigned spacing = (scrub_interval < 7) ? 7 : scrub_interval;
+      longint unsigned limit = 3 * ECC_ROWS * (spacing + 160) + 2000;
+      bit waiting;
+      for (int port = 0; port < ports; port++)
+        if (mask[port]) apb.read(lve_reg_scrub_passes(port), start_passes[port]);
+      do begin
+        waiting = 1'b0;
+        for (int port = 0; port < ports; port++) begin
+          int passes;
+          if (!mask[port]) continue;
+          apb.read(lve_reg_scrub_passes(port), passes);
+          if (32'(passes - start_passes[port]) < 2) waiting = 1'b1;
+          ecc_read_last(port);
+        end
+        if (waiting) repeat (64) @(posedge ctl.clk);
+      end while (waiting && lve_log::now() - start < limit);
+      lve_log::check(!waiting, "SCRUB_PASSES at a settle point",
+                     $sformatf("two more within %0d cycles", limit), "fewer");
+      for (int port = 0; port < ports; port++) begin
+        if (!mask[port]) continue;
+        lve_model_ecc_settle(port);
+        ecc_check_counts(port);
+      end
+      ecc_check_irq();
+    endtask
+
     // END OF TEST
     task read_counter(int port, int dir, int cls, output longint unsigned frags,
                       output longint unsigned bytes);
@@ -2200,14 +2491,21 @@ package lve_tb_pkg;
                            scoreboard.input_bytes[pd], byte_sum);
     endtask
 
+    // The key store bits of IRQ_STATUS that the model allows but does not require are left
+    // out of the comparison.
     task final_checks();
-      int irq_expected, irq_status;
+      int irq_expected, irq_status, ecc_allowed, ecc_required;
       scoreboard.close_blocks();
       check_counters(irq_expected);
+      for (int port = 0; port < ports; port++) ecc_check_counts(port, 1'b1);
       if (command_done_seen) irq_expected |= lve_reg("IRQ_CMD_DONE");
+      ecc_required = lve_model_ecc_irq(ecc_allowed);
       apb.read(reg_addr("IRQ_STATUS"), irq_status);
-      lve_log::check_value("IRQ_STATUS", irq_expected, 32'(irq_status));
+      lve_log::check_value("IRQ_STATUS", irq_expected | ecc_required,
+                           32'(irq_status & ~(ecc_allowed & ~ecc_required)));
       lve_log::check_value("model rule violations", 0, lve_model_violations());
+      lve_log::check_value("commands judged while a slot's poisoning was open", 0,
+                           lve_model_ecc_ambiguous());
       lve_log::check(command_mismatches == 0, "command results", "all as the model",
                      $sformatf("%0d differ", command_mismatches));
     endtask

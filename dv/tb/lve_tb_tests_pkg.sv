@@ -9,6 +9,7 @@ package lve_tb_tests_pkg;
     longint unsigned cycle_limit = 400000;
     longint unsigned stall_limit = 20000;
     bit              apb_lock;
+    longint unsigned key_uses[MAX_PORTS][BCAST_CONTEXT+1][2];  // clean output fragments per slot
 
     function new(lve_env env);
       this.env = env;
@@ -141,6 +142,191 @@ package lve_tb_tests_pkg;
           frags += count;
         end
     endfunction
+
+    // KEY STORE PROTECTION
+    function int row_of(int context_index, int slot);
+      return lve_reg_ecc_row(context_index % 128, context_index == BCAST_CONTEXT, slot);
+    endfunction
+
+    function int ds_slot(int port, int context_index);
+      int ds_active, us_active, record, target, ds_taken, us_taken;
+      longint unsigned frame, window_end;
+      void'(lve_model_context(port, context_index, ds_active, us_active, record, target, ds_taken,
+                              us_taken, frame, window_end));
+      return ds_active;
+    endfunction
+
+    // A stored position of the half: even positions belong to half 0.
+    function int position_in(int half);
+      return 2 * $urandom_range(ECC_CODE_W / 2 - 1) + half;
+    endfunction
+
+    // Two distinct positions of the half, or one in each half when half is 2.
+    function void pair_in(int half, output int first, output int second);
+      if (half == 2) begin
+        first = position_in(0);
+        second = position_in(1);
+      end else begin
+        first = position_in(half);
+        do second = position_in(half); while (second == first);
+      end
+    endfunction
+
+    function bit row_clean(int port, int row);
+      int flips0, flips1, valid, poisoned;
+      void'(lve_model_key_row(port, row, flips0, flips1, valid, poisoned));
+      return flips0 == 0 && flips1 == 0;
+    endfunction
+
+    function bit row_valid(int port, int row);
+      int flips0, flips1, valid, poisoned;
+      void'(lve_model_key_row(port, row, flips0, flips1, valid, poisoned));
+      return valid != 0;
+    endfunction
+
+    // Flips go only into rows that hold none since their last write or settle point, so that no
+    // repair of the row can be under way. With hold set the port's traffic stops for 20 cycles
+    // first, so that no fragment is decided in the window where its order against the flip is
+    // free.
+    task flip(int port, int row, int positions[$], bit hold = 1'b1);
+      if (!row_clean(port, row))
+        $fatal(1, "seed=%0d flip into row %0d of port %0d, which already holds one", lve_log::seed,
+               row, port);
+      if (!row_valid(port, row)) env.coverage.ecc_case(lve_coverage::CASE_INVALID_ROW);
+      if (hold) begin
+        env.gate[port] = 1'b1;
+        wait_cycles(20);
+      end
+      env.key_flip(port, row, positions);
+      if (hold) env.gate[port] = 1'b0;
+    endtask
+
+    task flip_one(int port, int row, int half, bit hold = 1'b1);
+      int positions[$];
+      positions.push_back(position_in(half));
+      flip(port, row, positions, hold);
+    endtask
+
+    task flip_two(int port, int row, int half, bit hold = 1'b1);
+      int positions[$];
+      int first, second;
+      pair_in(half, first, second);
+      positions.push_back(first);
+      positions.push_back(second);
+      flip(port, row, positions, hold);
+    endtask
+
+    // A key load with injection armed for its port. An accepted load disarms the port, and a
+    // refused one leaves it armed.
+    task inject_load(int port, int context_index, int slot, int position_a, int position_b,
+                     bit flip_a, bit flip_b, output int result, input int expect_result = -1);
+      logic [ECC_CODE_W-1:0] mask = '0;
+      bit armed;
+      bit ok;
+      env.ecc_arm(port, position_a, position_b, flip_a, flip_b);
+      env.command(lve_reg("OP_KEY_LOAD"), port, 0,
+                  lve_reg_entry(context_index % 128, context_index == BCAST_CONTEXT, 0, slot),
+                  random_key(), 0, result, expect_result);
+      ok = result == lve_reg("RES_OK");
+      env.ecc_armed(armed);
+      lve_log::check(armed == !ok, $sformatf("ECC_INJECT.armed after a key load with result %0d",
+                                             result), ok ? "0" : "1", $sformatf("%0d", armed));
+      if (!ok) begin
+        env.coverage.ecc_case(lve_coverage::CASE_INJECT_REFUSED);
+        return;
+      end
+      if (flip_a && position_a < ECC_CODE_W) mask[position_a] = 1'b1;
+      if (flip_b && position_b < ECC_CODE_W) mask[position_b] = 1'b1;
+      if (mask == '0) env.coverage.ecc_case(lve_coverage::CASE_INJECT_NOTHING);
+      if (flip_a && flip_b && position_a == position_b && position_a < ECC_CODE_W)
+        env.coverage.ecc_case(lve_coverage::CASE_INJECT_SAME);
+      env.coverage.ecc_flips(lve_coverage::ECC_INJECTED, mask, context_index == BCAST_CONTEXT);
+    endtask
+
+    function bit row_poisoned(int port, int row);
+      int flips0, flips1, valid, poisoned;
+      void'(lve_model_key_row(port, row, flips0, flips1, valid, poisoned));
+      return poisoned != 0;
+    endfunction
+
+    // At a settle point the model must hold the slot as poisoned.
+    function void expect_poisoned(int port, int row, int code);
+      int flips0, flips1, valid, poisoned;
+      void'(lve_model_key_row(port, row, flips0, flips1, valid, poisoned));
+      lve_log::check(poisoned != 0, $sformatf("port %0d row %0d at a settle point", port, row),
+                     "poisoned", "not poisoned");
+      if (poisoned) env.coverage.ecc_case(code);
+    endfunction
+
+    // Clean output fragments are counted per context and key slot, from TUSER at the outputs.
+    task watch_keys();
+      bit in_packet[PD_COUNT];
+      bit is_mark[PD_COUNT];
+      logic [63:0] first_user[PD_COUNT];
+      forever begin
+        @(posedge env.ctl.clk);
+        if (!env.live) continue;
+        for (int port = 0; port < env.ports; port++) begin
+          for (int dir = 0; dir < 2; dir++) begin
+            int pd = 2 * port + dir;
+            bit taken = dir ? env.us_out.tvalid[port] :
+                              env.ds_out.tvalid[port] && env.ds_out.tready[port];
+            logic [7:0] keep = dir ? env.us_out.tkeep[port] : env.ds_out.tkeep[port];
+            bit last = dir ? env.us_out.tlast[port] : env.ds_out.tlast[port];
+            logic [63:0] user = dir ? env.us_out.tuser[port] : env.ds_out.tuser[port];
+            if (!taken) continue;
+            if (!in_packet[pd]) begin
+              first_user[pd] = user;
+              is_mark[pd] = keep == 0 && last;
+            end
+            in_packet[pd] = !last;
+            if (last && !is_mark[pd]) key_used(port, first_user[pd], user);
+          end
+        end
+      end
+    endtask
+
+    function void key_used(int port, logic [63:0] first, logic [63:0] last);
+      lve_desc_t desc = first;
+      shadow_entry_t entry;
+      if (last[60] || desc.key_index == 2'd0 || desc.key_index == 2'd3) return;
+      if (!env.shadow[port].exists(int'(desc.port_id))) return;
+      entry = env.shadow[port][int'(desc.port_id)];
+      key_uses[port][entry.bcast ? BCAST_CONTEXT : entry.onu][int'(desc.key_index) - 1]++;
+    endfunction
+
+    // Waits, for up to the given number of frames, until the slot's count of clean fragments has
+    // grown past the earlier one.
+    task expect_use(int port, int context_index, int slot, longint unsigned earlier, int frames,
+                    string what);
+      longint unsigned stop = lve_log::now() + frames * env.frame_cycles;
+      while (key_uses[port][context_index][slot] <= earlier && lve_log::now() < stop)
+        wait_cycles(16);
+      lve_log::check(key_uses[port][context_index][slot] > earlier,
+                     $sformatf("port %0d context %0d slot %0d %s", port, context_index, slot, what),
+                     "clean fragments under the loaded key", "none");
+    endtask
+
+    // Repairs forced by single flips in rows that the traffic reads, a few at a time with a
+    // settle point after each group, until the given cycle. A single flip leaves every output
+    // as it was, so the traffic is not held.
+    task force_repairs(longint unsigned stop, int group = 4, int spacing = 400);
+      while (lve_log::now() + group * spacing < stop) begin
+        repeat (group) begin
+          int port = $urandom_range(env.ports - 1);
+          int context_index = $urandom_range(env.onus_used);
+          int row;
+          if (context_index == env.onus_used) context_index = BCAST_CONTEXT;
+          row = row_of(context_index, ds_slot(port, context_index));
+          if (row_clean(port, row) && row_valid(port, row))
+            flip_one(port, row, $urandom_range(1), 1'b0);
+          wait_cycles(spacing);
+        end
+        lock();
+        env.ecc_settle();
+        unlock();
+      end
+    endtask
   endclass
 
   // SMOKE
@@ -212,12 +398,15 @@ package lve_tb_tests_pkg;
       cycles = 6000;
     endfunction
 
+    // The scrubber runs at its shortest interval and single flips force repairs, neither of
+    // which may move a beat.
     virtual task body();
       bring_up(0);
+      env.ecc_control(1'b1, 1);
       set_framers(PACE_FULL, 1, 300, 5, 20);
       set_sinks(SINK_READY, 100);
       env.start_traffic();
-      wait_cycles(cycles);
+      force_repairs(lve_log::now() + cycles);
       finish();
       lve_log::check(env.scoreboard.latency_beats > 1000, "latency sample", "over 1000 beats",
                      $sformatf("%0d", env.scoreboard.latency_beats));
@@ -601,12 +790,15 @@ package lve_tb_tests_pkg;
       set_framers(PACE_LINE, 16, 16, 0, 0);
       for (int pd = 0; pd < 2 * env.ports; pd++) env.framers[pd].back_to_back = 1'b1;
       set_sinks(SINK_READY, 100);
+      env.ecc_control(1'b1, 1);
       env.scoreboard.metering = 1'b1;
       env.start_traffic();
       fork
         snapshot_after_first_frames();
       join_none
-      wait_cycles(cycles);
+      stop_cycle = lve_log::now() + cycles;
+      force_repairs(stop_cycle, 8, 500);
+      while (lve_log::now() < stop_cycle) wait_cycles(1);
       env.scoreboard.metering = 1'b0;
       stop_cycle = lve_log::now();
       snapshot(1);
@@ -1434,6 +1626,711 @@ package lve_tb_tests_pkg;
     endtask
   endclass
 
+  // KEY STORE FLIPS UNDER TRAFFIC
+  class lve_test_ecc_flips extends lve_test;
+    int rounds = 2;
+    int key_bit;
+    longint unsigned key_errors[$];  // US fragments in class key, per round
+
+    function new(lve_env env);
+      super.new(env);
+      cycles = 4000;
+      key_bit = 1 << lve_reg("CLASS_KEY");
+      void'($value$plusargs("ROUNDS=%d", rounds));
+      cycle_limit = 64'd200_000 + 64'd100_000 * rounds;
+    endfunction
+
+    function longint unsigned us_key_errors();
+      longint unsigned total = 0;
+      for (int port = 0; port < env.ports; port++) begin
+        longint unsigned frags, bytes;
+        lve_model_counter(port, 1, lve_reg("CLASS_KEY"), frags, bytes);
+        total += frags;
+      end
+      return total;
+    endfunction
+
+    // One round of flips on one port. The ONU roles come from a shuffle per port: single flips
+    // in the active row of onus[0], a split pair and then a poisoning in onus[1], a poisoning in
+    // onus[2] in the first round, and injected loads into slot B of onus[3] to onus[5]. Halves
+    // swap from round to round and on odd ports, so that port 0 alone meets every kind in its
+    // first two rounds.
+    task round(int port, int number, int onus[$]);
+      int h = (port + number) % 2;
+      int bcast_idle = 1 - ds_slot(port, BCAST_CONTEXT);
+      int invalid = row_of(127 - number, 1);
+      int result, first, second;
+      bit armed;
+      if (number % 2 == 0) begin
+        flip_one(port, row_of(onus[0], ds_slot(port, onus[0])), h);
+        flip_one(port, row_of(BCAST_CONTEXT, ds_slot(port, BCAST_CONTEXT)), 1 - h);
+        if (number == 0) begin
+          flip_two(port, row_of(onus[1], ds_slot(port, onus[1])), 2);
+          flip_two(port, row_of(onus[2], ds_slot(port, onus[2])), h);
+        end
+        flip_two(port, invalid, 1 - h, 1'b0);
+        inject_load(port, onus[3], 1, position_in(1 - h), 0, 1'b1, 1'b0, result,
+                    lve_reg("RES_OK"));
+        pair_in(h, first, second);
+        inject_load(port, BCAST_CONTEXT, bcast_idle, first, second, 1'b1, 1'b1, result,
+                    lve_reg("RES_OK"));
+        inject_load(port, onus[4], 1, position_in(0), position_in(1), 1'b1, 1'b1, result,
+                    lve_reg("RES_OK"));
+        first = position_in(h);
+        inject_load(port, onus[5], 1, first, first, 1'b1, 1'b1, result, lve_reg("RES_OK"));
+      end else begin
+        flip_one(port, row_of(onus[0], ds_slot(port, onus[0])), h);
+        flip_two(port, row_of(BCAST_CONTEXT, ds_slot(port, BCAST_CONTEXT)), 2);
+        if (number == 1) flip_two(port, row_of(onus[1], ds_slot(port, onus[1])), h);
+        flip_one(port, invalid, 1 - h, 1'b0);
+        pair_in(h, first, second);
+        inject_load(port, onus[3], 1, first, second, 1'b1, 1'b1, result, lve_reg("RES_OK"));
+        inject_load(port, BCAST_CONTEXT, bcast_idle, 0, position_in(h), 1'b0, 1'b1, result,
+                    lve_reg("RES_OK"));
+        inject_load(port, onus[4], 1, $urandom_range(255, ECC_CODE_W),
+                    $urandom_range(255, ECC_CODE_W), 1'b1, 1'b1, result, lve_reg("RES_OK"));
+
+        // a refused load keeps the port armed for the next one
+        pair_in(1 - h, first, second);
+        inject_load(port, onus[0], ds_slot(port, onus[0]), first, second, 1'b1, 1'b1, result,
+                    lve_reg("RES_IN_USE"));
+        env.key_load(port, onus[5], 1, random_key(), result);
+        lve_log::check_value("key load after a refused one", lve_reg("RES_OK"), result);
+        env.ecc_armed(armed);
+        lve_log::check(!armed, "ECC_INJECT.armed after the accepted load", "0", "1");
+        env.coverage.ecc_flips(lve_coverage::ECC_INJECTED,
+                               (ECC_CODE_W'(1) << first) | (ECC_CODE_W'(1) << second), 1'b0);
+      end
+    endtask
+
+    // Slots that the round left with two flips in a half are poisoned at the settle point.
+    function void check_poisoned(int port, int number, int onus[$]);
+      int bcast_idle = 1 - ds_slot(port, BCAST_CONTEXT);
+      if (number == 0)
+        expect_poisoned(port, row_of(onus[2], ds_slot(port, onus[2])),
+                        lve_coverage::CASE_POISONED_ACTIVE);
+      if (number == 1) begin
+        expect_poisoned(port, row_of(onus[1], ds_slot(port, onus[1])),
+                        lve_coverage::CASE_POISONED_ACTIVE);
+        expect_poisoned(port, row_of(onus[3], 1), lve_coverage::CASE_POISONED_IDLE);
+        expect_poisoned(port, row_of(onus[5], 1), lve_coverage::CASE_POISONED_IDLE);
+      end
+      if (number % 2 == 0) begin
+        expect_poisoned(port, row_of(BCAST_CONTEXT, bcast_idle), lve_coverage::CASE_POISONED_IDLE);
+        if (row_poisoned(port, row_of(BCAST_CONTEXT, bcast_idle)))
+          env.coverage.ecc_case(lve_coverage::CASE_POISONED_BROADCAST);
+      end
+    endfunction
+
+    virtual task body();
+      int onus[MAX_PORTS][$];
+      bit dropped[$];
+      bit drop_first = $urandom_range(1);
+      int policy = $urandom_range(255) & ~key_bit;
+      env.frame_cycles = 900;
+      bring_up(drop_first ? policy | key_bit : policy);
+      env.ecc_control(1'b1, $urandom_range(24, 4));
+      set_framers(PACE_FULL, 1, 300, 5, 20);
+      for (int pd = 0; pd < 2 * env.ports; pd += 2) env.framers[pd].bcast_percent = 10;
+      set_sinks(SINK_RANDOM, 80);
+      for (int port = 0; port < env.ports; port++) begin
+        for (int onu = 0; onu < env.onus_used; onu++) onus[port].push_back(onu);
+        onus[port].shuffle();
+      end
+      env.start_traffic();
+      wait_all_confirmed();
+
+      for (int number = 0; number < rounds; number++) begin
+        longint unsigned errors_before = us_key_errors();
+        if (number > 0) begin
+          pause();
+          set_policy(env.policy ^ key_bit);
+          resume();
+        end
+        dropped.push_back((env.policy & key_bit) != 0);
+        for (int port = 0; port < env.ports; port++) round(port, number, onus[port]);
+        wait_cycles(cycles / 2);
+        env.ecc_settle();
+        for (int port = 0; port < env.ports; port++) check_poisoned(port, number, onus[port]);
+
+        // the interrupt bits must come back with the next round's events
+        env.apb.write(reg_addr("IRQ_STATUS"), lve_reg("IRQ_ECC_CORRECTED") |
+                                              lve_reg("IRQ_ECC_POISONED"));
+        wait_cycles(cycles / 2);
+        key_errors.push_back(us_key_errors() - errors_before);
+      end
+      finish();
+
+      // the poisoned active slots meet both settings of the key class
+      foreach (key_errors[number]) begin
+        string setting = dropped[number] ? "dropped" : "flagged";
+        lve_log::check(key_errors[number] > 0,
+                       $sformatf("US key errors in round %0d, %s", number, setting), "some",
+                       "none");
+        lve_log::note($sformatf("round %0d: %0d US key errors, %s", number, key_errors[number],
+                                setting));
+      end
+    endtask
+  endclass
+
+  // POISONED SLOTS
+  class lve_test_ecc_poison extends lve_test;
+    int onu[MAX_PORTS];
+
+    function new(lve_env env);
+      super.new(env);
+      cycles = 3000;
+      cycle_limit = 64'd600_000;
+    endfunction
+
+    function longint unsigned key_errors(int port);
+      longint unsigned total = 0;
+      for (int dir = 0; dir < 2; dir++) begin
+        longint unsigned frags, bytes;
+        lve_model_counter(port, dir, lve_reg("CLASS_KEY"), frags, bytes);
+        total += frags;
+      end
+      return total;
+    endfunction
+
+    task expect_command(int opcode, int port, int context_index, int slot, longint unsigned frame,
+                        int expected, output int result);
+      env.command(opcode, port, 0,
+                  lve_reg_entry(context_index % 128, context_index == BCAST_CONTEXT, 0, slot),
+                  random_key(), frame, result, expected);
+    endtask
+
+    // K1: the active slot of one ONU and the broadcast slot of every port are poisoned. A load
+    // into either is refused as in use, a load of the other slot and a switch recover it, and
+    // after the grace window the old slot takes a load again.
+    task active_phase();
+      int contexts[2];
+      int old_slot[MAX_PORTS][2];
+      longint unsigned frame[MAX_PORTS];
+      longint unsigned earlier[MAX_PORTS][2];
+      int result;
+
+      for (int port = 0; port < env.ports; port++) begin
+        onu[port] = $urandom_range(env.onus_used - 1);
+        contexts = '{onu[port], BCAST_CONTEXT};
+        foreach (contexts[index]) begin
+          old_slot[port][index] = ds_slot(port, contexts[index]);
+          flip_two(port, row_of(contexts[index], old_slot[port][index]), (port + index) % 2);
+        end
+      end
+      env.ecc_settle();
+
+      for (int port = 0; port < env.ports; port++) begin
+        contexts = '{onu[port], BCAST_CONTEXT};
+        expect_poisoned(port, row_of(onu[port], old_slot[port][0]),
+                        lve_coverage::CASE_POISONED_ACTIVE);
+        expect_poisoned(port, row_of(BCAST_CONTEXT, old_slot[port][1]),
+                        lve_coverage::CASE_POISONED_BROADCAST);
+        frame[port] = env.next_switch_frame(port, 2);
+        foreach (contexts[index]) begin
+          int slot = old_slot[port][index];
+          expect_command(lve_reg("OP_KEY_LOAD"), port, contexts[index], slot, 0,
+                         lve_reg("RES_IN_USE"), result);
+          if (result == lve_reg("RES_IN_USE")) env.coverage.ecc_case(lve_coverage::CASE_LOAD_IN_USE);
+          expect_command(lve_reg("OP_KEY_LOAD"), port, contexts[index], 1 - slot, 0,
+                         lve_reg("RES_OK"), result);
+          expect_command(lve_reg("OP_ANNOUNCE"), port, contexts[index], 1 - slot, frame[port],
+                         lve_reg("RES_OK"), result);
+          earlier[port][index] = key_uses[port][contexts[index]][1 - slot];
+        end
+      end
+
+      // key errors stop once both directions run on the new slot
+      for (int port = 0; port < env.ports; port++) begin
+        longint unsigned errors;
+        wait_confirmed(port, 0, frame[port] + 1);
+        wait_confirmed(port, 1, frame[port] + 1);
+        contexts = '{onu[port], BCAST_CONTEXT};
+        foreach (contexts[index])
+          expect_use(port, contexts[index], 1 - old_slot[port][index], earlier[port][index], 20,
+                     "after the switch away from a poisoned slot");
+        errors = key_errors(port);
+        wait_cycles(2 * env.frame_cycles);
+        lve_log::check_value($sformatf("port %0d key errors after the switch", port), errors,
+                             key_errors(port));
+      end
+
+      for (int port = 0; port < env.ports; port++) begin
+        wait_confirmed(port, 0, frame[port] + env.grace + 1);
+        wait_confirmed(port, 1, frame[port] + env.grace + 1);
+        contexts = '{onu[port], BCAST_CONTEXT};
+        foreach (contexts[index]) begin
+          int flips0, flips1, valid, poisoned;
+          int row = row_of(contexts[index], old_slot[port][index]);
+          expect_command(lve_reg("OP_KEY_LOAD"), port, contexts[index], old_slot[port][index], 0,
+                         lve_reg("RES_OK"), result);
+          void'(lve_model_key_row(port, row, flips0, flips1, valid, poisoned));
+          lve_log::check(valid && !poisoned, $sformatf("port %0d row %0d after a load", port, row),
+                         "valid, not poisoned", $sformatf("valid %0d poisoned %0d", valid, poisoned));
+        end
+      end
+    endtask
+
+    // K2: a switch target is poisoned before its frame. The port's frames are held, so that F
+    // cannot pass before the settle point. An announcement onto the target is then refused as
+    // empty, a load into it is accepted, and the switch at F carries traffic under that key.
+    task target_phase();
+      int target_onu[MAX_PORTS];
+      int slot[MAX_PORTS];
+      longint unsigned frame[MAX_PORTS];
+      longint unsigned earlier[MAX_PORTS];
+      int result;
+
+      for (int port = 0; port < env.ports; port++) begin
+        do target_onu[port] = $urandom_range(env.onus_used - 1);
+        while (target_onu[port] == onu[port] && env.onus_used > 1);
+        slot[port] = 1 - ds_slot(port, target_onu[port]);
+        frame[port] = env.next_switch_frame(port, 3);
+        expect_command(lve_reg("OP_KEY_LOAD"), port, target_onu[port], slot[port], 0,
+                       lve_reg("RES_OK"), result);
+        expect_command(lve_reg("OP_ANNOUNCE"), port, target_onu[port], slot[port], frame[port],
+                       lve_reg("RES_OK"), result);
+        env.framers[2*port].hold = 1'b1;
+        env.framers[2*port+1].hold = 1'b1;
+        flip_two(port, row_of(target_onu[port], slot[port]), port % 2, 1'b0);
+      end
+      env.ecc_settle();
+
+      for (int port = 0; port < env.ports; port++) begin
+        expect_poisoned(port, row_of(target_onu[port], slot[port]),
+                        lve_coverage::CASE_POISONED_TARGET);
+        expect_command(lve_reg("OP_ANNOUNCE"), port, target_onu[port], slot[port], frame[port],
+                       lve_reg("RES_EMPTY"), result);
+        if (result == lve_reg("RES_EMPTY")) env.coverage.ecc_case(lve_coverage::CASE_ANNOUNCE_EMPTY);
+        expect_command(lve_reg("OP_KEY_LOAD"), port, target_onu[port], slot[port], 0,
+                       lve_reg("RES_OK"), result);
+        if (result == lve_reg("RES_OK")) env.coverage.ecc_case(lve_coverage::CASE_LOAD_TARGET);
+        earlier[port] = key_uses[port][target_onu[port]][slot[port]];
+        env.framers[2*port].hold = 1'b0;
+        env.framers[2*port+1].hold = 1'b0;
+      end
+
+      for (int port = 0; port < env.ports; port++) begin
+        wait_confirmed(port, 0, frame[port] + 1);
+        wait_confirmed(port, 1, frame[port] + 1);
+        expect_use(port, target_onu[port], slot[port], earlier[port], 20,
+                   "after a switch onto a reloaded target");
+      end
+    endtask
+
+    virtual task body();
+      env.frame_cycles = 700;
+      bring_up($urandom_range(255));
+      env.ecc_control(1'b1, $urandom_range(12, 4));
+      set_framers(PACE_FULL, 1, 300, 5, 20);
+      for (int pd = 0; pd < 2 * env.ports; pd += 2) env.framers[pd].bcast_percent = 15;
+      set_sinks(SINK_RANDOM, 85);
+      fork
+        watch_keys();
+      join_none
+      env.start_traffic();
+      wait_all_confirmed();
+      active_phase();
+      target_phase();
+      wait_cycles(cycles);
+      env.ecc_settle();
+      finish();
+    endtask
+  endclass
+
+  // ZEROIZE AND THE KEY STORE
+  class lve_test_ecc_zeroize extends lve_test;
+    bit              reloaded[MAX_PORTS];
+    longint unsigned uses[MAX_PORTS];  // ONU 0 slot A at the last reload
+
+    function new(lve_env env);
+      super.new(env);
+      cycles = 3000;
+      cycle_limit = 64'd600_000;
+    endfunction
+
+    task zeroize(int port);
+      int result;
+      env.command(lve_reg("OP_ZEROIZE"), port, 0, 0, '0, 0, result, lve_reg("RES_OK"));
+    endtask
+
+    // Slot A of every context again, after a zeroize.
+    task reload(int port);
+      int result;
+      for (int onu = 0; onu < env.onus_used; onu++) begin
+        env.key_load(port, onu, 0, random_key(), result);
+        lve_log::check_value($sformatf("port %0d ONU %0d reload", port, onu), lve_reg("RES_OK"),
+                             result);
+      end
+      env.key_load(port, BCAST_CONTEXT, 0, random_key(), result);
+      lve_log::check_value($sformatf("port %0d broadcast reload", port), lve_reg("RES_OK"), result);
+      reloaded[port] = 1'b1;
+      uses[port] = key_uses[port][0][0];
+    endtask
+
+    task wait_pass(int port, longint unsigned limit, output longint unsigned seen);
+      int start, passes;
+      env.apb.read(lve_reg_scrub_passes(port), start);
+      do begin
+        wait_cycles(4);
+        env.apb.read(lve_reg_scrub_passes(port), passes);
+      end while (passes == start && lve_log::now() < limit);
+      seen = lve_log::now();
+    endtask
+
+    // Single flips and an injected one just ahead of a zeroize, which comes late in a scrub
+    // pass. The scrubber must start again from row 0 after the sweep, so its next pass ends no
+    // sooner than 257 * N cycles after the sweep.
+    task during_pass();
+      int port = $urandom_range(env.ports - 1);
+      int interval = env.scrub_interval;
+      longint unsigned pass_cycles = ECC_ROWS * interval;
+      longint unsigned limit, seen, done;
+      bit errors = 1'b0;
+      int result;
+
+      limit = lve_log::now() + 3 * ECC_ROWS * (interval + 128);
+      wait_pass(port, limit, seen);
+      wait_cycles(pass_cycles * 3 / 4);
+      for (int onu = 0; onu < env.onus_used; onu++)
+        flip_one(port, row_of(onu, ds_slot(port, onu)), onu % 2);
+      flip_one(port, row_of(BCAST_CONTEXT, ds_slot(port, BCAST_CONTEXT)), 1);
+      inject_load(port, 0, 1, position_in(0), 0, 1'b1, 1'b0, result, lve_reg("RES_OK"));
+      for (int row = 0; row < ECC_ROWS; row++) errors |= !row_clean(port, row);
+      if (errors) env.coverage.ecc_case(lve_coverage::CASE_ZEROIZE_ERRORS);
+
+      zeroize(port);
+      done = lve_log::now();
+      wait_pass(port, done + 3 * ECC_ROWS * (interval + 128), seen);
+      lve_log::check(seen - done >= (ECC_ROWS - 1) * interval - 8,
+                     $sformatf("port %0d first scrub pass after a zeroize", port),
+                     $sformatf("at least %0d cycles", (ECC_ROWS - 1) * interval - 8),
+                     $sformatf("%0d cycles", seen - done));
+      reload(port);
+    endtask
+
+    // Injection armed for a port, then a zeroize of it: the port is disarmed and its next load
+    // writes a clean row. Two flips in a half would poison that slot.
+    task armed_port();
+      int port = $urandom_range(env.ports - 1);
+      int first, second;
+      bit armed;
+      pair_in($urandom_range(1), first, second);
+      env.ecc_arm(port, first, second, 1'b1, 1'b1);
+      env.ecc_armed(armed);
+      lve_log::check(armed, "ECC_INJECT.armed after arming", "1", "0");
+      zeroize(port);
+      env.coverage.ecc_case(lve_coverage::CASE_ZEROIZE_ARMED);
+      env.ecc_armed(armed);
+      lve_log::check(!armed, $sformatf("ECC_INJECT.armed after a zeroize of port %0d", port), "0",
+                     "1");
+      reload(port);
+      lve_log::check(row_clean(port, row_of(0, 0)), "model row of the first load after the zeroize",
+                     "clean", "flipped");
+    endtask
+
+    // A zeroize of another port leaves the injection armed for the next load of its own.
+    task other_port();
+      int port = $urandom_range(env.ports - 1);
+      int other = (port + 1 + $urandom_range(env.ports - 2)) % env.ports;
+      int position = position_in(1);
+      bit armed;
+      int result;
+      env.ecc_arm(other, position, 0, 1'b1, 1'b0);
+      zeroize(port);
+      env.ecc_armed(armed);
+      lve_log::check(armed, $sformatf("ECC_INJECT.armed for port %0d after a zeroize of port %0d",
+                                      other, port), "1", "0");
+      reload(port);
+      env.ecc_armed(armed);
+      lve_log::check(armed, "ECC_INJECT.armed after loads of another port", "1", "0");
+      env.key_load(other, 1, 1, random_key(), result);
+      lve_log::check_value($sformatf("port %0d load with injection armed", other),
+                           lve_reg("RES_OK"), result);
+      env.ecc_armed(armed);
+      lve_log::check(!armed, "ECC_INJECT.armed after the load", "0", "1");
+      env.coverage.ecc_flips(lve_coverage::ECC_INJECTED, ECC_CODE_W'(1) << position, 1'b0);
+    endtask
+
+    virtual task body();
+      env.frame_cycles = 900;
+      bring_up($urandom_range(255));
+      env.ecc_control(1'b1, 16);
+      set_framers(PACE_FULL, 1, 300, 5, 20);
+      set_sinks(SINK_RANDOM, 85);
+      fork
+        watch_keys();
+      join_none
+      env.start_traffic();
+      wait_all_confirmed();
+      during_pass();
+      armed_port();
+      if (env.ports > 1) other_port();
+      wait_cycles(cycles);
+      env.ecc_settle();
+      for (int port = 0; port < env.ports; port++)
+        if (reloaded[port]) expect_use(port, 0, 0, uses[port], 20, "after a zeroize and reload");
+      finish();
+    endtask
+  endclass
+
+  // A REPAIR RACING A KEY LOAD
+  class lve_test_ecc_repair extends lve_test;
+    localparam int FIRST_ONU = 32;
+    localparam int INTERVAL = 32;
+
+    int trials = 16;
+    int raced;   // loads after the corrected scrub read of their row
+    int ahead;   // loads before it
+
+    function new(lve_env env);
+      super.new(env);
+      cycles = 2000;
+      cycle_limit = 64'd600_000;
+    endfunction
+
+    // The scrubber reads row 2n (slot A of ONU n, valid, no traffic) one row ahead of row 2n + 1,
+    // the row raced. The load of slot B is written at a swept delay after the corrected read of
+    // row 2n appears in ECC_LAST, so that it lands before the scrub read of its row, between
+    // that read and its repair, and after the repair.
+    task race(int onu, int trial);
+      int entry = lve_reg_entry(onu, 0, 0, 1);
+      int lead = row_of(onu, 0);
+      int row = row_of(onu, 1);
+      int delay = INTERVAL - 24 + (11 * trial) % 37;
+      logic [127:0] key = random_key();
+      longint unsigned limit = lve_log::now() + 3 * ECC_ROWS * (INTERVAL + 128);
+      int result;
+
+      env.command_arguments(lve_reg("OP_KEY_LOAD"), 0, entry, key, 0);
+      flip_one(0, lead, $urandom_range(1), 1'b0);
+      flip_one(0, row, $urandom_range(1), 1'b0);
+      do env.ecc_read_last(0);
+      while (lve_reg_ecc_last_row(env.ecc_last_word[0]) != lead && lve_log::now() < limit);
+      lve_log::check(lve_reg_ecc_last_row(env.ecc_last_word[0]) == lead,
+                     $sformatf("scrub read of row %0d", lead), "seen in ECC_LAST", "not seen");
+      wait_cycles(delay);
+      env.command_start(lve_reg("OP_KEY_LOAD"), 0, 0, entry, key, 0, result, lve_reg("RES_OK"));
+      env.ecc_read_last(0);
+      if (lve_reg_ecc_last_row(env.ecc_last_word[0]) == row) begin
+        raced++;
+        env.coverage.ecc_case(lve_coverage::CASE_REPAIR_RACE);
+      end else begin
+        ahead++;
+      end
+    endtask
+
+    // Each raced slot B gets a port ID and a switch, and must carry clean traffic.
+    task use_raced_keys();
+      longint unsigned frame = env.next_switch_frame(0, 3);
+      longint unsigned earlier[$];
+      int result;
+      for (int index = 0; index < trials; index++) begin
+        int onu = FIRST_ONU + index;
+        env.announce(0, onu, 1, frame, result);
+        lve_log::check_value($sformatf("announce of raced ONU %0d", onu), lve_reg("RES_OK"), result);
+        env.insert(0, env.unknown_pid(0), onu, 1'b0, 1'b1);
+        earlier.push_back(key_uses[0][onu][1]);
+      end
+      env.onus_used = FIRST_ONU + trials;
+      wait_confirmed(0, 0, frame + 1);
+      wait_confirmed(0, 1, frame + 1);
+      for (int index = 0; index < trials; index++)
+        expect_use(0, FIRST_ONU + index, 1, earlier[index], 40, "after a load that raced a repair");
+    endtask
+
+    virtual task body();
+      int result;
+      env.frame_cycles = 900;
+      bring_up(0);
+      env.ecc_control(1'b1, INTERVAL);
+      for (int index = 0; index < trials; index++)
+        for (int slot = 0; slot < 2; slot++) begin
+          env.key_load(0, FIRST_ONU + index, slot, random_key(), result);
+          lve_log::check_value("key load of a raced ONU", lve_reg("RES_OK"), result);
+        end
+      set_framers(PACE_FULL, 1, 300, 5, 20);
+      set_sinks(SINK_RANDOM, 85);
+      fork
+        watch_keys();
+      join_none
+      env.start_traffic();
+      wait_all_confirmed();
+
+      // rows six apart, so that the next pair is flipped before the scrubber reaches it
+      for (int trial = 0; trial < trials; trial++)
+        race(FIRST_ONU + (3 * trial) % trials, trial);
+      use_raced_keys();
+      wait_cycles(cycles);
+      env.ecc_settle();
+      finish();
+      lve_log::check(raced > 0, "loads right behind the corrected read of their row", "some",
+                     "none");
+      lve_log::note($sformatf("%0d loads after the scrub read of their row, %0d ahead of it",
+                              raced, ahead));
+    endtask
+  endclass
+
+  // KEY LOADS INTO IDLE LANES
+  class lve_test_ecc_idle_load extends lve_test;
+    int loads;
+    int checked;
+
+    function new(lve_env env);
+      super.new(env);
+      cycles = 24000;
+    endfunction
+
+    // The load goes in while the port's lanes are held, so the merge cycle behind its write is
+    // idle and a scrub read is due. Its key must carry the context's traffic after the switch.
+    task switch_checked(int port, int context_index);
+      int slot = 1 - ds_slot(port, context_index);
+      longint unsigned frame = env.next_switch_frame(port, 2);
+      longint unsigned earlier;
+      int load_result, announce_result = -1;
+      lock();
+      env.key_load(port, context_index, slot, random_key(), load_result);
+      earlier = key_uses[port][context_index][slot];
+      if (load_result == lve_reg("RES_OK"))
+        env.announce(port, context_index, slot, frame, announce_result);
+      unlock();
+      if (load_result != lve_reg("RES_OK") || announce_result != lve_reg("RES_OK")) return;
+      loads++;
+      wait_confirmed(port, 0, frame);
+      expect_use(port, context_index, slot, earlier, 12, "after a load with the scrubber due");
+      checked++;
+    endtask
+
+    task switch_rounds(int port, int rounds, int spacing);
+      repeat (rounds) begin
+        for (int onu = 0; onu <= env.onus_used; onu++) begin
+          automatic int context_index = onu == env.onus_used ? BCAST_CONTEXT : onu;
+          wait_cycles($urandom_range(spacing, spacing / 2));
+          fork
+            switch_checked(port, context_index);
+          join_none
+        end
+      end
+    endtask
+
+    virtual task body();
+      env.frame_cycles = 900;
+      bring_up(0);
+      env.ecc_control(1'b1, 1);
+      set_framers(PACE_FULL, 1, 200, 5, 20);
+      for (int pd = 0; pd < 2 * env.ports; pd++) begin
+        env.framers[pd].idle_percent = 30;
+        if (pd % 2 == 0) env.framers[pd].bcast_percent = 15;
+      end
+      set_sinks(SINK_READY, 100);
+      fork
+        watch_keys();
+      join_none
+      env.start_traffic();
+      wait_all_confirmed();
+      for (int port = 0; port < env.ports; port++) begin
+        automatic int p = port;
+        fork
+          switch_rounds(p, 2, int'(cycles / 2) / (env.onus_used + 1));
+        join_none
+      end
+
+      // an interval of 0 acts as 1
+      wait_cycles(cycles / 2);
+      lock();
+      env.ecc_control(1'b1, 0);
+      unlock();
+      wait_cycles(cycles / 2);
+      while (checked < loads) wait_cycles(16);
+      lock();
+      env.ecc_settle();
+      unlock();
+      finish();
+      lve_log::check(loads >= env.ports * (env.onus_used + 1), "loads followed by a switch",
+                     $sformatf("at least %0d", env.ports * (env.onus_used + 1)),
+                     $sformatf("%0d", loads));
+      lve_log::note($sformatf("%0d key loads with the scrubber at interval 1, each key used", loads));
+    endtask
+  endclass
+
+  // SCRUB RATE AT FULL LOAD
+  class lve_test_ecc_scrub_rate extends lve_test;
+    function new(lve_env env);
+      super.new(env);
+      cycles = 2000;
+      cycle_limit = 64'd1_000_000;
+    endfunction
+
+    // Every port's SCRUB_PASSES is polled in turn. The time between two increments is one
+    // whole pass, which must take at least 257 * max(N, 7) cycles and, with no repair, at
+    // most 258 * (max(N, 7) + 80). A poll round's length is allowed on either side.
+    task measure(int interval);
+      int last[MAX_PORTS];
+      int increments[MAX_PORTS];
+      longint unsigned seen[MAX_PORTS][$];
+      longint unsigned spacing = (interval < 7) ? 7 : interval;
+      longint unsigned bound = ECC_ROWS * (spacing + 80);
+      longint unsigned shortest = (ECC_ROWS - 1) * spacing;
+      longint unsigned limit, sweep = 0;
+      bit waiting;
+
+      env.ecc_control(1'b1, interval);
+      for (int port = 0; port < env.ports; port++)
+        env.apb.read(lve_reg_scrub_passes(port), last[port]);
+      limit = lve_log::now() + 4 * bound + 2000;
+      do begin
+        longint unsigned start = lve_log::now();
+        waiting = 1'b0;
+        for (int port = 0; port < env.ports; port++) begin
+          int passes;
+          env.apb.read(lve_reg_scrub_passes(port), passes);
+          if (passes != last[port]) begin
+            lve_log::check_value($sformatf("port %0d SCRUB_PASSES step", port), 1,
+                                 32'(passes - last[port]));
+            seen[port].push_back(lve_log::now());
+            last[port] = passes;
+          end
+          if (seen[port].size() < 3) waiting = 1'b1;
+        end
+        if (lve_log::now() - start > sweep) sweep = lve_log::now() - start;
+      end while (waiting && lve_log::now() < limit);
+
+      for (int port = 0; port < env.ports; port++) begin
+        lve_log::check(seen[port].size() >= 3,
+                       $sformatf("port %0d scrub passes at interval %0d", port, interval),
+                       "two whole passes", $sformatf("%0d increments", seen[port].size()));
+        for (int index = 1; index < seen[port].size(); index++) begin
+          longint unsigned pass = seen[port][index] - seen[port][index-1];
+          lve_log::check(pass + sweep >= shortest && pass <= bound + sweep,
+                         $sformatf("port %0d scrub pass at interval %0d under full load", port,
+                                   interval),
+                         $sformatf("%0d to %0d cycles", shortest, bound),
+                         $sformatf("%0d cycles", pass));
+          if (port == 0)
+            lve_log::note($sformatf("port 0 scrub pass at interval %0d: %0d cycles", interval,
+                                    pass));
+        end
+      end
+    endtask
+
+    virtual task body();
+      longint unsigned deadline;
+      env.frame_length = '{12288, 12288};
+      bring_up(0);
+      set_framers(PACE_LINE, 16, 16, 0, 0);
+      for (int pd = 0; pd < 2 * env.ports; pd++) env.framers[pd].back_to_back = 1'b1;
+      set_sinks(SINK_READY, 100);
+      env.start_traffic();
+      wait_all_confirmed();
+      measure(16);
+      measure(1);
+      wait_cycles(cycles);
+      finish();
+      class_total(lve_reg("CLASS_DEADLINE"), deadline);
+      lve_log::check_value("deadline fragments", 0, deadline);
+    endtask
+  endclass
+
   function automatic lve_test lve_test_factory(string name, lve_env env);
     lve_test_smoke        smoke;
     lve_test_random       random;
@@ -1451,6 +2348,12 @@ package lve_tb_tests_pkg;
     lve_test_us_drop      us_drop;
     lve_test_table_full   table_full;
     lve_test_bursts       bursts;
+    lve_test_ecc_flips    ecc_flips;
+    lve_test_ecc_poison   ecc_poison;
+    lve_test_ecc_zeroize  ecc_zeroize;
+    lve_test_ecc_repair   ecc_repair;
+    lve_test_ecc_idle_load ecc_idle_load;
+    lve_test_ecc_scrub_rate ecc_scrub_rate;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -1515,6 +2418,30 @@ package lve_tb_tests_pkg;
       "bursts": begin
         bursts = new(env);
         return bursts;
+      end
+      "ecc_flips": begin
+        ecc_flips = new(env);
+        return ecc_flips;
+      end
+      "ecc_poison": begin
+        ecc_poison = new(env);
+        return ecc_poison;
+      end
+      "ecc_zeroize": begin
+        ecc_zeroize = new(env);
+        return ecc_zeroize;
+      end
+      "ecc_repair": begin
+        ecc_repair = new(env);
+        return ecc_repair;
+      end
+      "ecc_idle_load": begin
+        ecc_idle_load = new(env);
+        return ecc_idle_load;
+      end
+      "ecc_scrub_rate": begin
+        ecc_scrub_rate = new(env);
+        return ecc_scrub_rate;
       end
       default: return null;
     endcase

@@ -92,6 +92,33 @@ module lve_tb_top;
     assign us_out.tuser[MAX_PORTS-1:P]   = '0;
   end
 
+  // KEY STORE BACKDOOR
+  // A request from the testbench inverts the masked stored positions of one row at the falling
+  // edge, between two RAM accesses. The netlist has no hierarchy to reach into.
+`ifndef LVE_NETLIST
+`define LVE_TB_KEY_STORE dut.g_port[port].u_port_ctrl.u_key_store
+`define LVE_TB_KEY_ROW `LVE_TB_KEY_STORE.u_key_ram.g_macros.g_rows[0].g_columns[0].g_256x128.u_macro.mem
+`define LVE_TB_CHECK_ROW `LVE_TB_KEY_STORE.u_check_ram.g_flops.mem_q
+  for (genvar port = 0; port < P; port++) begin : g_backdoor
+    always @(negedge clk) begin
+      if (ctl.flip_request && ctl.flip_port == port) begin
+        if (ctl.flip_row < ECC_BCAST_ROW) begin
+          `LVE_TB_KEY_ROW[ctl.flip_row] = `LVE_TB_KEY_ROW[ctl.flip_row] ^ ctl.flip_mask[KEY_W-1:0];
+          `LVE_TB_CHECK_ROW[ctl.flip_row] =
+              `LVE_TB_CHECK_ROW[ctl.flip_row] ^ ctl.flip_mask[ECC_CODE_W-1:KEY_W];
+        end else begin
+          `LVE_TB_KEY_STORE.bcast_code_q[ctl.flip_row - ECC_BCAST_ROW] =
+              `LVE_TB_KEY_STORE.bcast_code_q[ctl.flip_row - ECC_BCAST_ROW] ^ ctl.flip_mask;
+        end
+        ctl.flip_request = 1'b0;
+      end
+    end
+  end
+`undef LVE_TB_KEY_STORE
+`undef LVE_TB_KEY_ROW
+`undef LVE_TB_CHECK_ROW
+`endif
+
   // TEST
   initial begin
     string           name;

@@ -33,11 +33,20 @@ TB_SEEDS_lost_mark := 1 9
 TB_SEEDS_us_drop := 1 2
 TB_SEEDS_table_full := 1
 TB_SEEDS_bursts := 1 2
+TB_SEEDS_ecc_flips := 1 2
+TB_SEEDS_ecc_flips_long := 3 4
+TB_SEEDS_ecc_poison := 1
+TB_SEEDS_ecc_zeroize := 1
+TB_SEEDS_ecc_repair := 1
+TB_SEEDS_ecc_idle_load := 1
+TB_SEEDS_ecc_scrub_rate := 1
 
 .PHONY: test-model test-top test-top-smoke test-top-random test-top-layout test-top-latency \
 	test-top-backpressure test-top-errors test-top-reset test-top-load test-top-hold_short \
 	test-top-commands test-top-throughput test-top-contract test-top-lost_mark test-top-us_drop \
-	test-top-table_full test-top-bursts load recovery
+	test-top-table_full test-top-bursts test-top-ecc_flips test-top-ecc_poison \
+	test-top-ecc_zeroize test-top-ecc_repair test-top-ecc_idle_load test-top-ecc_scrub_rate load \
+	recovery ecc_long
 
 # MODEL
 $(TB_MODEL): $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
@@ -114,9 +123,10 @@ top_smoke_errors_SIM_ONLY := yes
 TB_COVERAGE_DIR := $(BUILD)/coverage/top
 TB_COVERAGE_PLUSARGS := +CYCLES=20000
 TB_COVERAGE_smoke := smoke random errors reset backpressure latency load contract lost_mark recovery \
-	us_drop table_full bursts
+	us_drop table_full bursts ecc_flips ecc_poison
 TB_COVERAGE_layout := random latency backpressure errors reset load hold_short commands throughput \
-	contract lost_mark recovery us_drop bursts
+	contract lost_mark recovery us_drop bursts ecc_flips ecc_poison ecc_zeroize ecc_repair \
+	ecc_idle_load ecc_scrub_rate
 
 $(TB_BUILD)/coverage-%/Vtb: $(TB_SOURCES) $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
 	$(call TB_VERILATE,$*,--coverage-line --coverage-user)
@@ -215,6 +225,24 @@ test-top-table_full: $(call TB_DEPS,default)
 test-top-bursts: $(call TB_DEPS,default)
 	$(call TB_RUN,default,bursts,$(TB_SEEDS_bursts))
 
+test-top-ecc_flips: $(call TB_DEPS,default)
+	$(call TB_RUN,default,ecc_flips,$(TB_SEEDS_ecc_flips))
+
+test-top-ecc_poison: $(call TB_DEPS,default)
+	$(call TB_RUN,default,ecc_poison,$(TB_SEEDS_ecc_poison))
+
+test-top-ecc_zeroize: $(call TB_DEPS,default)
+	$(call TB_RUN,default,ecc_zeroize,$(TB_SEEDS_ecc_zeroize))
+
+test-top-ecc_repair: $(call TB_DEPS,default)
+	$(call TB_RUN,default,ecc_repair,$(TB_SEEDS_ecc_repair))
+
+test-top-ecc_idle_load: $(call TB_DEPS,default)
+	$(call TB_RUN,default,ecc_idle_load,$(TB_SEEDS_ecc_idle_load))
+
+test-top-ecc_scrub_rate: $(call TB_DEPS,default)
+	$(call TB_RUN,default,ecc_scrub_rate,$(TB_SEEDS_ecc_scrub_rate))
+
 # Result files that a full test-top run must leave, so that a run that never
 # started is counted as a failure and not passed over.
 TB_RESULT = $(foreach seed,$(3),$(TB_BUILD)/results/$(1)-$(2)-sim-$(seed).result)
@@ -234,22 +262,32 @@ TB_EXPECTED_RESULTS := $(TB_BUILD)/results/model-check.result \
 	$(call TB_RESULT,default,lost_mark,$(TB_SEEDS_lost_mark)) \
 	$(call TB_RESULT,default,us_drop,$(TB_SEEDS_us_drop)) \
 	$(call TB_RESULT,default,table_full,$(TB_SEEDS_table_full)) \
-	$(call TB_RESULT,default,bursts,$(TB_SEEDS_bursts))
+	$(call TB_RESULT,default,bursts,$(TB_SEEDS_bursts)) \
+	$(call TB_RESULT,default,ecc_flips,$(TB_SEEDS_ecc_flips)) \
+	$(call TB_RESULT,default,ecc_poison,$(TB_SEEDS_ecc_poison)) \
+	$(call TB_RESULT,default,ecc_zeroize,$(TB_SEEDS_ecc_zeroize)) \
+	$(call TB_RESULT,default,ecc_repair,$(TB_SEEDS_ecc_repair)) \
+	$(call TB_RESULT,default,ecc_idle_load,$(TB_SEEDS_ecc_idle_load)) \
+	$(call TB_RESULT,default,ecc_scrub_rate,$(TB_SEEDS_ecc_scrub_rate))
 
 test-top: test-model test-top-smoke test-top-random test-top-layout test-top-latency \
 	test-top-backpressure test-top-errors test-top-reset test-top-load test-top-hold_short \
 	test-top-commands test-top-throughput test-top-contract test-top-lost_mark test-top-us_drop \
-	test-top-table_full test-top-bursts
+	test-top-table_full test-top-bursts test-top-ecc_flips test-top-ecc_poison \
+	test-top-ecc_zeroize test-top-ecc_repair test-top-ecc_idle_load test-top-ecc_scrub_rate
 
 # LONG RUNS, OUTSIDE CI
-# Both run in Verilator unless TB_TOOL is given (TB_TOOL=sim for the
-# simulator).
+# All run in Verilator unless TB_TOOL is given (TB_TOOL=sim for the
+# simulator). ecc_long runs twelve rounds of key store flips at two more seeds.
 TB_LONG_TOOL := $(if $(filter command line environment,$(origin TB_TOOL)),$(TB_TOOL),verilator)
 
-recovery load: TB_TOOL = $(TB_LONG_TOOL)
+recovery load ecc_long: TB_TOOL = $(TB_LONG_TOOL)
 
 load: $(call TB_DEPS,default,$(TB_LONG_TOOL))
 	$(call TB_RUN,default,load,$(TB_SEEDS_load_long),+CYCLES=1000000)
 
 recovery: $(call TB_DEPS,default,$(TB_LONG_TOOL))
 	$(call TB_RUN,default,recovery,$(TB_SEEDS_recovery),+FAULTS=10000)
+
+ecc_long: $(call TB_DEPS,default,$(TB_LONG_TOOL))
+	$(call TB_RUN,default,ecc_flips,$(TB_SEEDS_ecc_flips_long),+ROUNDS=12)
