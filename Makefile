@@ -222,7 +222,7 @@ coverage:
 	verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $$(cat $(COVERAGE_DIR)/data.list)
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $$(cat $(COVERAGE_DIR)/data.list)
 	@awk -v min=$(COVERAGE_MIN) -f dv/coverage.awk $(COVERAGE_DIR)/merged.info
-	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(TB_COVERAGE_DIR)/*.dat
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$(cat $(COVERAGE_DIR)/data.list)
 	@awk -f dv/cover_points.awk $(COVERAGE_DIR)/merged.dat
 
 coverage-top: $(TB_COVERAGE_RESULTS)

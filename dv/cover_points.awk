@@ -27,6 +27,14 @@ BEGIN {
         split(fields[field], pair, "\002")
         point[pair[1]] = pair[2]
     }
+    # Cover properties of the RTL, named *_c, count once per property over
+    # every instance and run.
+    if (point["page"] ~ /^v_user\// && point["o"] ~ /_c$/) {
+        property = point["f"] ":" point["o"]
+        sub(/^.*rtl\//, "rtl/", property)
+        covered[property] += count
+        next
+    }
     if (point["page"] !~ /^v_covergroup\//) {
         next
     }
@@ -62,7 +70,29 @@ END {
         ignored_bins++
     }
     printf "cover points: %d of %d bins hit, %d marked unreachable\n", bins - missed, bins, ignored_bins
+    for (property in covered) {
+        properties++
+        if (covered[property] == 0) {
+            printf "cover points: RTL cover property never hit: %s\n", property
+            missed++
+        }
+    }
+    if (properties == 0) {
+        printf "cover points: no RTL cover property in the data\n"
+        failed = 1
+    }
+    printf "cover points: %d of %d RTL cover properties hit\n", properties - missed_properties(), properties
     if (missed > 0 || failed) {
         exit 1
     }
+}
+
+function missed_properties(    property, total) {
+    total = 0
+    for (property in covered) {
+        if (covered[property] == 0) {
+            total++
+        }
+    }
+    return total
 }
