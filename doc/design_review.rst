@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by readers who had only the
 requirements and the plan. They worked concrete cases through it and
 reported faults that they could show. A second reading of the plan added
-rows S1 to S4. Every row below is fixed in the specification
+rows S1 to S4, and the review of the key store protection plan rows K1 to
+K9. Every row below is fixed in the specification
 (doc/interface.rst) and the design, and names the test or run that covers it.
 The covering tests are make targets, or a case inside one.
 
@@ -133,3 +134,86 @@ The covering tests are make targets, or a case inside one.
        lacks its block. A miss on the first beat drops the whole fragment, so
        a null beat is a mark only at a packet start.
      - ``test-combine`` missing block case; ``make formal`` (combine)
+   * - K1
+     - An uncorrectable read poisons the active slot of an ONU and clears
+       valid, so the in-use refusal no longer holds. A reload of the same
+       key repeats counter blocks after a framer restart, and a new key
+       decrypts the ONU's US traffic wrongly.
+     - security
+     - A poisoned bit per slot, set with the clearing of valid and fresh and
+       cleared by a load or a zeroize. The in-use, pending and grace
+       refusals count a poisoned slot as valid.
+     - ``test-top-ecc_poison`` (load into a poisoned active unicast and
+       broadcast slot refused, recovery by a switch)
+   * - K2
+     - A scrub read poisons the target of an announced switch. Loads of
+       either slot and announcements of either are refused, and at F both
+       directions take the switch onto an empty slot.
+     - hang
+     - A load into a poisoned target of a switch that neither direction has
+       taken is accepted.
+     - ``test-top-ecc_poison`` (target poisoned before F, refused as empty by
+       an announcement, reloaded, traffic under the new key after F)
+   * - K3
+     - A repair that writes in the cycle after its read cannot decode in
+       time, and one that writes later meets the next fragment's read, so
+       the write is lost or another slot is poisoned.
+     - timing, data corruption
+     - The repair writes from the check stage's register, and the merge
+       leaves two empty slots behind a repair.
+     - ``test-top-ecc_repair`` (loads before, between and after the scrub
+       read of their row and its repair); ``test-top-ecc_flips`` (repairs
+       among fragments of other slots, no false poisoning); the key store's
+       assertion that no key RAM read meets a write, in every run;
+       ``test-port_ctrl`` repair cases
+   * - K4
+     - A scrub read takes the idle cycle behind a key load. Either another
+       slot is poisoned, or the load is lost and the slot encrypts under
+       the zero key.
+     - security
+     - A bubble behind a key write is not a free merge cycle, and no key RAM
+       read enters in it.
+     - ``test-top-ecc_idle_load`` (loads into idle lanes at interval 1 and
+       0, every key used after its switch)
+   * - K5
+     - Repairs that age like commands hold a DS op at the head of its queue,
+       and its decision comes after the landed worst case.
+     - timing
+     - Repairs never age and take only free merge cycles. The latency table,
+       merge wait, op-queue depths and block-0 slack are recomputed with the
+       check stage.
+     - ``make load`` and ``test-top-latency``, both with the scrubber at
+       interval 1 and repairs forced by single flips;
+       ``test-top-ecc_scrub_rate``
+   * - K6
+     - Three flips in one half can decode as a single flip elsewhere, and
+       the repair makes the wrong word permanent.
+     - minor
+     - The halves are interleaved across the columns, and the guarantee is
+       one corrected and two detected flips per half.
+     - ``make formal`` (job ecc)
+   * - K7
+     - The same row map in both halves lets some wrong-row reads check clean
+       or be miscorrected.
+     - minor
+     - The row enters the Hamming bits only, through a different map in
+       each half, so every wrong-row read is uncorrectable.
+     - ``make formal`` (job ecc)
+   * - K8
+     - A 144-bit row fits no listed macro and needs eight more macros in the
+       default build.
+     - area
+     - The 16 check bits of a row are held in a 256 x 16 flop array beside
+       the 256 x 128 key macro.
+     - ``make synth`` and ``make pnr``, macro counts unchanged
+   * - K9
+     - Corrected counts and the result of a command on a slot with two flips
+       depend on when repairs and the scrubber find free cycles, so a
+       transaction-level model cannot predict them.
+     - test design
+     - The specification states these orders as free with bounds, and the
+       tests place double flips only where the scrub position cannot change
+       a command's result.
+     - ``test-top-ecc_flips`` (counts against the model's bounds at settle
+       points); the final checks of every top-level test (no ambiguous
+       command)

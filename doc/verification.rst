@@ -59,38 +59,69 @@ Each test is selected with ``+LVE_TEST`` and runs at the seeds of
 ``TB_TOOL=verilator``, in Verilator. The last column names the coverage builds
 in which it also runs in Verilator, at the first of its seeds.
 
-============  ===========================================================  ========
-test          stimulus and own checks                                      coverage
-============  ===========================================================  ========
-smoke         random traffic on the smoke build                            smoke
-random        random traffic and policy, fragments up to 1,400 bytes, two  both
-              rounds of key switches on every context
-layout        the random test on the layout build                          no
-latency       no backpressure, every beat leaves at exactly 48 cycles      both
-backpressure  long, then short sink holds, no deadline miss                both
-errors        every fault kind, refused commands, restart, zeroize, APB    both
-              errors and the interrupt
-reset         reset under traffic, traffic and an access right after it    both
-load          line rate on every port-direction, pipeline counters         both
-hold_short    1 to 8 byte fragments under long holds                       layout
-commands      reads, modifies and refused key loads under full traffic     layout
-throughput    1,024-byte DS fragments with no TREADY stall                 layout
-contract      US beats every cycle, drops and cuts for the contract        both
-lost_mark     lost frame marks and the skip-candidate confirmation, a      both
-              frame error after every lost mark
-recovery      random faults, each followed by a probe that must pass       both
-us_drop       header, key and reuse faults on the US of even ports,        both
-              dropped by policy and then flagged, each fault counted in
-              its class and the counters checked after each policy
-table_full    one port's classifier filled to its 2,056 entries under      smoke
-              traffic, refused inserts, every entry read back, deletes
-              and inserts until full again
-bursts        US fragments outside their burst window, of another ONU or   both
-              the broadcast port ID, in truncated, overlapping and
-              over-long bursts, with the burst class flagged in one half
-              and dropped in the other. The model's US counters must
-              match the framer's own count of every class.
-============  ===========================================================  ========
+================  ===========================================================  ========
+test              stimulus and own checks                                      coverage
+================  ===========================================================  ========
+smoke             random traffic on the smoke build                            smoke
+random            random traffic and policy, fragments up to 1,400 bytes, two  both
+                  rounds of key switches on every context
+layout            the random test on the layout build                          no
+latency           no backpressure, every beat leaves at exactly 48 cycles,     both
+                  with the scrubber at interval 1 and repairs forced by
+                  single flips
+backpressure      long, then short sink holds, no deadline miss                both
+errors            every fault kind, refused commands, restart, zeroize, APB    both
+                  errors and the interrupt
+reset             reset under traffic, traffic and an access right after it    both
+load              line rate on every port-direction, pipeline counters, with   both
+                  the scrubber at interval 1 and repairs forced by single
+                  flips
+hold_short        1 to 8 byte fragments under long holds                       layout
+commands          reads, modifies and refused key loads under full traffic     layout
+throughput        1,024-byte DS fragments with no TREADY stall                 layout
+contract          US beats every cycle, drops and cuts for the contract        both
+lost_mark         lost frame marks and the skip-candidate confirmation, a      both
+                  frame error after every lost mark
+recovery          random faults, each followed by a probe that must pass       both
+us_drop           header, key and reuse faults on the US of even ports,        both
+                  dropped by policy and then flagged, each fault counted in
+                  its class and the counters checked after each policy
+table_full        one port's classifier filled to its 2,056 entries under      smoke
+                  traffic, refused inserts, every entry read back, deletes
+                  and inserts until full again
+bursts            US fragments outside their burst window, of another ONU or   both
+                  the broadcast port ID, in truncated, overlapping and over-
+                  long bursts, with the burst class flagged in one half and
+                  dropped in the other. The model's US counters must match
+                  the framer's own count of every class.
+ecc_flips         single and double flips in both halves of unicast and        both
+                  broadcast rows, by the backdoor and by ECC_INJECT, under
+                  random traffic, with the key class flagged in one round and
+                  dropped in the other. Injection of equal positions, of
+                  positions above 143 and before a refused load. Counts,
+                  ECC_LAST and IRQ_STATUS bits 14 and 15 at each settle point
+ecc_poison        an active unicast slot and the broadcast slot of every port  both
+                  poisoned, a load into each refused as in use, recovery by a
+                  switch and a load of the old slot after grace. Then a
+                  switch target poisoned before its frame, an announcement
+                  onto it refused as empty, a load into it accepted, and
+                  traffic under that key after F
+ecc_zeroize       a zeroize late in a scrub pass with flips outstanding,       layout
+                  after which the next pass takes at least 257 N cycles. A
+                  zeroize with injection armed disarms it and the next load
+                  is clean, and a zeroize of another port leaves it armed
+ecc_repair        16 loads of slot B at swept delays after the corrected       layout
+                  scrub read of the row before it, so that they land before,
+                  between and after the scrub read of their own row and its
+                  repair. Every raced key must then carry clean traffic
+ecc_idle_load     every context of every port switched twice with the          layout
+                  scrubber at interval 1 and then 0, each load made while the
+                  port's lanes are held. Every loaded key must carry clean
+                  traffic after its switch
+ecc_scrub_rate    line rate on every port-direction, each port's scrub pass    layout
+                  at intervals 16 and 1 between 257 max(N, 7) and
+                  258 (max(N, 7) + 80) cycles, no deadline miss
+================  ===========================================================  ========
 
 ``make load`` and ``make recovery`` run the load and recovery tests at length
 outside CI, in Verilator on the default build, or in the simulator with
@@ -104,10 +135,67 @@ default build in the simulator, and about 20 seconds on the smoke build in
 Verilator. The model decides every result, and the test requires table-full
 results both before and after the deletes.
 
+``make ecc_long`` runs ``ecc_flips`` for twelve rounds at two more seeds, in
+Verilator on the default build unless ``TB_TOOL=sim`` is given. Each seed
+runs about 207,000 cycles and took 130 to 150 s.
+
+The six key store tests take about 65 s together in the simulator on the
+default build, and about 90 s of Verilator time in the coverage builds at
+``+CYCLES=20000``, where the settle points and the racing loads set their
+length more than the cycle count does.
+
 In ``lost_mark`` the frame before each lost mark carries only short fragments
 near offset 0. The lost frame keeps the fragment end of that frame, so its
 first fragment fails the descriptor check and the later ones reach the frame
 check. The test requires a frame error for every lost mark.
+
+Key store faults
+----------------
+
+Faults reach the stored key rows in two ways. ECC_INJECT flips positions of
+the row that a key load writes, and a backdoor in ``lve_tb_top`` inverts
+positions of any stored row. The backdoor is a testbench process in a
+generate loop over the ports. The environment's ``key_flip`` task names a
+port, a row and up to two positions, and the flip lands at the next falling
+clock edge, between two RAM accesses. The model hears of it through
+``lve_model_key_flip`` at the rising edge after. The netlist build has no
+backdoor.
+
+=========  ==========  ===============================================================================
+rows       positions   hierarchical name under ``dut.g_port[p].u_port_ctrl.u_key_store``
+=========  ==========  ===============================================================================
+0 to 255   0 to 127    ``u_key_ram.g_macros.g_rows[0].g_columns[0].g_256x128.u_macro.mem[r]``
+0 to 255   128 to 143  ``u_check_ram.g_flops.mem_q[r]``, bit ``b - 128``
+256, 257   0 to 143    ``bcast_code_q[r - 256]``
+=========  ==========  ===============================================================================
+
+The tests keep to these rules, so that the model's bounds apply:
+
+* A flip goes only into a row that the model holds without a flip since its
+  last write or settle point. No repair of that row can then be pending.
+* All flips of one row are made in one call, so they land in one cycle.
+* Before a flip into a row that traffic reads, the port's traffic is held
+  for 20 cycles, as before a command, so that no fragment is decided in the
+  window where its order against the flip is free. The latency and load
+  tests place only single flips and do not hold traffic, because a single
+  flip changes no output and only the counts, which the model bounds.
+* A slot with two flips in a half reaches a settle point before any command
+  names it and before a zeroize of its port. The model counts every command
+  judged while a poisoning was still open, and every test fails if there is
+  one.
+
+At a settle point the test waits until SCRUB_PASSES of each port has moved
+on by two, within ``3 * 258 * (N + 128)`` cycles, and then calls
+``lve_model_ecc_settle``. ECC_CORR must lie within the model's bounds,
+ECC_UNCORR must equal the model's count, ECC_LAST must show an event the
+model allows and IRQ_STATUS bits 14 and 15 must include the bits the model
+requires and no bit it does not allow. Between settle points ECC_LAST is
+read while the settle waits, and a recorded value is checked the same way.
+An empty ECC_LAST is judged only at a settle point, because the model counts
+a fragment's event at its first beat, up to 16 cycles before the engine
+reads the key. The final checks of every top-level test compare the counts
+and ECC_LAST of every port, mask the key store interrupt bits that the model
+allows but does not require, and require no ambiguous command.
 
 Verilator builds
 ----------------
@@ -271,6 +359,23 @@ result_cg     CMD_STATUS result of every command               every code but 7 
 hold_cg       cycles a DS output beat waited with TREADY low   0, 1-7, 8-63, 64 and more                backpressure
 mark_cg       frame mark kind from the model's confirmed       confirmed, unconfirmed, skip-candidate   errors, lost_mark
               count, crossed with the direction                confirmed
+ecc_event_cg  ECC_LAST whenever a read shows a new value       corrected and uncorrectable by fragment  ecc_flips, ecc_poison,
+                                                               and by scrub, half 0, half 1 or both,    ecc_repair
+                                                               unicast or broadcast row
+ecc_flip_cg   every backdoor flip and every accepted load      backdoor and injection crossed with one  ecc_flips, ecc_zeroize
+              that injection flips by one or two bits          bit in either half, two in either half
+                                                               and one in each half. Method, count and
+                                                               halves crossed with the row kind
+ecc_case_cg   the cases of the key store tests, as each one    injection above 143, of equal positions  ecc_flips, ecc_poison,
+              completes                                        and before a refused load, zeroize with  ecc_zeroize, ecc_repair
+                                                               injection armed and with errors
+                                                               outstanding, flips in an invalid slot,
+                                                               poisoned active, target, idle and
+                                                               broadcast slots, a load refused as in
+                                                               use and one accepted into a poisoned
+                                                               target, an announcement refused as
+                                                               empty, a load behind the corrected read
+                                                               of its row
 ============  ===============================================  =======================================  =========================
 
 The following bins are ``ignore_bins``, because the design cannot reach them
@@ -287,4 +392,10 @@ ds_deadline, us_deadline                every block meets its deadline while the
 ds_reserved                             DS never uses key_index 3
 zeroizing                               zeroize holds the command until its sweep ends, and commands run
                                         one at a time
+repair_corrected                        a repair counts its own read only when that read is uncorrectable
+repair_uncorrectable                    it needs a second flip in the half between the read that requests
+                                        a repair and the repair's own read, a few cycles apart, and the
+                                        testbench cannot place a flip against the merge. The port control
+                                        unit test reaches it by holding the lanes full while the row
+                                        changes
 ======================================  ===================================================================
