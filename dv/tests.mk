@@ -19,3 +19,4 @@ include dv/unit/ks_sched/test.mk
 include dv/unit/combine/test.mk
 include dv/unit/selftest/test.mk
 include dv/unit/err_stats/test.mk
+include dv/unit/ecc/test.mk

@@ -1,0 +1,2 @@
+-F ../../../rtl/lve.f
+tb_lve_ecc.sv
