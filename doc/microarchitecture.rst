@@ -245,7 +245,101 @@ addressed, written and read in the same cycle. The broadcast rows are two
 Key store code
 ~~~~~~~~~~~~~~
 
-The encoder and decoder, their row maps and their proof are described here.
+``lve_ecc_enc`` and ``lve_ecc_dec`` are combinational, and their users
+register around them. Each half of a key is a (72,64) extended Hamming
+codeword. Within a half we number the 72 bits by Hamming position:
+
+========================  ========================================  ===============
+bit of half h             Hamming position                          stored position
+========================  ========================================  ===============
+data bit i (key 64h + i)  the (i + 1)-th position from 3 up that    2i + h
+                          is not a power of two (3, 5, 6, 7, 9 ...
+                          71)
+check bit j, j < 7        2^j                                       128 + 2j + h
+overall parity            0                                         142 + h
+========================  ========================================  ===============
+
+Check bit ``j`` is the XOR of the data bits whose position has bit ``j`` set,
+XORed with bit ``j`` of the row term ``M_h(r)``. The overall parity is the XOR
+of the 64 data bits and the seven check bits, so every stored half has even
+parity and the row never enters it.
+
+The row maps are constant matrices from the 9-bit row ``r`` to 7 bits. Half 1
+uses the map of half 0 on the bit-reversed row:
+
+=========  ===============  ===============
+check bit  M_0(r)           M_1(r)
+=========  ===============  ===============
+0          r[0] ^ r[7]      r[8] ^ r[1]
+1          r[1] ^ r[7]      r[7] ^ r[1]
+2          r[2] ^ r[8]      r[6] ^ r[0]
+3          r[3] ^ r[8]      r[5] ^ r[0]
+4          r[4]             r[4]
+5          r[5]             r[3]
+6          r[6]             r[2]
+=========  ===============  ===============
+
+Each map has a kernel of dimension 2. That of ``M_0`` is spanned by
+``0x083`` and ``0x10C``, that of ``M_1`` by ``0x061`` and ``0x182``, and the
+two kernels share only zero, so the stacked map ``[M_0; M_1]`` is injective.
+A read of row ``r`` that finds the codeword of row ``r2`` therefore has the
+syndrome ``M_h(r ^ r2)`` with even parity in each half, and it is non-zero in
+at least one half, which makes the read uncorrectable. Of the 66,306 ordered
+pairs of rows 0 to 257, 528 are told apart by one half only. Note that the
+zero key of row 0 is the all-zero word, while every other row's zero key has
+check bits set.
+
+The decoder recomputes the check bits and the parity of each half from the
+bits read and compares them with the stored ones, giving a 7-bit syndrome
+``s`` and the parity of all 72 bits:
+
+========  ===============  =============  =================================
+parity    syndrome         outcome        action
+========  ===============  =============  =================================
+even      0                clean          none
+odd       0                corrected      the overall parity bit is flipped
+odd       1 to 71          corrected      the bit at position ``s`` is flipped
+even      not 0            uncorrectable  none
+odd       72 to 127        uncorrectable  none
+========  ===============  =============  =================================
+
+``state_o`` is the worse of the two halves and ``halves_o[h]`` is set when half
+``h`` is not clean. ``key_o`` and ``code_o`` carry the corrected halves, and an
+uncorrectable half is passed through as read. The decoder recomputes the check
+bits in exactly the form of the encoder, because the proof relies on the shared
+structure. Synthesis rebalances the trees, so this costs no depth.
+
+Each half of the decoder is seven XOR trees of up to 38 inputs (35 data bits,
+the check bit and two row bits), a 72-input parity tree, a compare of the
+syndrome with each of the 72 positions gated by odd parity, and one XOR per
+bit. There is no priority chain. We timed it at the slow corner in a wrapper
+that is not kept in the repository: the key RAM macro, the 16 check flops of a
+row and the broadcast rows with their select in front, and registers behind.
+``make synth`` on the wrapper met 533 MHz. Synthesis spends spare time on
+area, so it reports 0 ps to spare. Built for speed, the same wrapper reached a
+period of 799 ps, which leaves 1,077 ps of the 1,876 ps period. The latest
+path starts at the broadcast select.
+
+The proof ``dv/formal/ecc.sby`` runs one encoder and seven decoders on free
+inputs, so it covers every key, every pair of rows ``r != r2`` in 0 to 257,
+every pair of positions and every 144-bit word:
+
+* ``no_flip_a`` requires the codeword read at its own row to be clean and to
+  give the key and the codeword back.
+* ``single_flip_a`` requires one flip at any position to be corrected in its
+  half, with the key and the codeword back.
+* ``double_same_half_a`` requires two flips in one half to be uncorrectable in
+  that half and to change no bit.
+* ``double_two_halves_a`` requires one flip in each half to be corrected in
+  both, with the key and the codeword back.
+* ``other_row_a`` requires the codeword of ``r`` read as row ``r2`` to be
+  uncorrectable and to change no bit.
+* ``closure_a`` requires any word that is not uncorrectable to become a clean
+  codeword of its row that carries the key given.
+
+The harness has no state, so the proof is complete at every depth. ``abc
+pdr`` proves all six in about 3 minutes. With trees grouped differently from
+the encoder's, it had not finished after 8 minutes.
 
 Pipeline
 ~~~~~~~~

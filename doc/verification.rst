@@ -257,6 +257,16 @@ pipeline against FIPS-197 and OpenSSL, the classifier, ``lve_combine``,
 ``lve_err_stats``, ``lve_intake``, ``lve_ks_sched``, ``lve_port_ctrl`` and the
 self-test.
 
+``dv/unit/ecc`` (``make test-ecc``) runs the encoder and the decoder against a
+model of the code written from the microarchitecture notes, with a second
+decoder that reads the corrected word again. Each run sweeps every single flip
+for six keys and rows (zero, all ones, 0101..., random; rows 0, 1, 170, 255,
+256, 257), every pair of flips for one key, every ordered pair of rows, and
+20,000 random reads that include random words, three flips in one half and a
+flip under another row. Flipped reads are judged by counting flips per half,
+other words by the model's syndrome and parity. The properties of the proof
+``dv/formal/ecc.sby`` run beside it as concurrent assertions.
+
 Keystream deadline misses are covered by unit tests, because the top level
 meets every deadline while the rate contract holds. The combine test delivers
 some keystream blocks late in both directions and, in US, discards some. It
