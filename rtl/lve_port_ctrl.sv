@@ -751,6 +751,10 @@ module lve_port_ctrl #(
   init_done_stays_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_done_q |=> init_done_q);
 
+  response_outside_sweep_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_done |-> sweep_last == sweep_zeroize_q && (sweep_q == sweep_zeroize_q));
+
   no_maintenance_in_sweep_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     merge_scrub || merge_repair |-> init_done_q && !zeroize_busy && !sweep_q);
