@@ -4,6 +4,7 @@ lve_aes_round.sv
 lve_aes_sbox.sv
 lve_apb_regs.sv
 lve_cb_gen.sv
+lve_clock_gate.sv
 lve_combine.sv
 lve_ecc_dec.sv
 lve_ecc_enc.sv

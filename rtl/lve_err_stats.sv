@@ -31,8 +31,7 @@ module lve_err_stats
   localparam int unsigned NONE_BYTE_W = LEN_W + 2;
 
   // EVENTS TO LANES
-  logic [NUM_CLASSES-1:1] frag_sel_d     [NPD] [LANES];
-  logic [NUM_CLASSES-1:1] byte_sel_d     [NPD] [LANES];
+  logic [NUM_CLASSES-1:1] sel_d          [NPD] [LANES];
   logic [ FRAG_INC_W-1:0] frag_inc_d     [NPD] [LANES];
   logic [LANE_BYTE_W-1:0] byte_inc_d     [NPD] [LANES];
   logic [ FRAG_INC_W-1:0] none_frag_inc_d[NPD];
@@ -88,54 +87,51 @@ module lve_err_stats
       frag_inc_d[pd][1] = FRAG_INC_W'(combine_error && !shared && combine_ev_i[pd].frag);
       byte_inc_d[pd][1] = LANE_BYTE_W'(combine_error && !shared ? combine_ev_i[pd].drop_bytes : '0);
 
-      frag_sel_d[pd][0] = (frag_inc_d[pd][0] != '0) ? intake_class : '0;
-      byte_sel_d[pd][0] = (byte_inc_d[pd][0] != '0) ? intake_class : '0;
-      frag_sel_d[pd][1] = (frag_inc_d[pd][1] != '0) ? combine_class : '0;
-      byte_sel_d[pd][1] = (byte_inc_d[pd][1] != '0) ? combine_class : '0;
+      // Both counters of a class share a clock gate, so one select opens
+      // the pair, and the counter with a zero increment rewrites its value.
+      sel_d[pd][0] = ((frag_inc_d[pd][0] != '0) || (byte_inc_d[pd][0] != '0)) ? intake_class : '0;
+      sel_d[pd][1] = ((frag_inc_d[pd][1] != '0) || (byte_inc_d[pd][1] != '0)) ? combine_class : '0;
 
       for (int lane = 0; lane < LANES; lane++) begin
-        counted_d = counted_d | frag_sel_d[pd][lane] | byte_sel_d[pd][lane];
+        counted_d = counted_d | sel_d[pd][lane];
       end
     end
   end
 
   // The increments are registered so that each counter stage holds one
   // counter read, a single 48-bit add and the write select.
-  logic [NUM_CLASSES-1:1] frag_sel_q     [NPD] [LANES];
-  logic [NUM_CLASSES-1:1] byte_sel_q     [NPD] [LANES];
+  logic [NUM_CLASSES-1:1] sel_q          [NPD] [LANES];
   logic [ FRAG_INC_W-1:0] frag_inc_q     [NPD] [LANES];
   logic [LANE_BYTE_W-1:0] byte_inc_q     [NPD] [LANES];
   logic [ FRAG_INC_W-1:0] none_frag_inc_q[NPD];
   logic [NONE_BYTE_W-1:0] none_byte_inc_q[NPD];
-  logic [        NPD-1:0] none_frag_en_q;
-  logic [        NPD-1:0] none_byte_en_q;
+  logic [        NPD-1:0] none_en_q;
+  logic                   gates_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int pd = 0; pd < NPD; pd++) begin
         for (int lane = 0; lane < LANES; lane++) begin
-          frag_sel_q[pd][lane] <= '0;
-          byte_sel_q[pd][lane] <= '0;
+          sel_q[pd][lane] <= '0;
           frag_inc_q[pd][lane] <= '0;
           byte_inc_q[pd][lane] <= '0;
         end
         none_frag_inc_q[pd] <= '0;
         none_byte_inc_q[pd] <= '0;
       end
-      none_frag_en_q <= '0;
-      none_byte_en_q <= '0;
+      none_en_q <= '0;
+      gates_open_q <= 1'b1;
       counted_o <= '0;
     end else begin
-      frag_sel_q <= frag_sel_d;
-      byte_sel_q <= byte_sel_d;
+      sel_q <= sel_d;
       frag_inc_q <= frag_inc_d;
       byte_inc_q <= byte_inc_d;
       none_frag_inc_q <= none_frag_inc_d;
       none_byte_inc_q <= none_byte_inc_d;
       for (int pd = 0; pd < NPD; pd++) begin
-        none_frag_en_q[pd] <= none_frag_inc_d[pd] != '0;
-        none_byte_en_q[pd] <= none_byte_inc_d[pd] != '0;
+        none_en_q[pd] <= (none_frag_inc_d[pd] != '0) || (none_byte_inc_d[pd] != '0);
       end
+      gates_open_q <= 1'b0;
       counted_o <= counted_d;
     end
   end
@@ -158,8 +154,8 @@ module lve_err_stats
         frags_now = '0;
         bytes_now = '0;
         for (int cls = 1; cls < NUM_CLASSES; cls++) begin
-          frags_now = frags_now | ({STAT_W{frag_sel_q[pd][lane][cls]}} & frags_q[pd][cls]);
-          bytes_now = bytes_now | ({STAT_W{byte_sel_q[pd][lane][cls]}} & bytes_q[pd][cls]);
+          frags_now = frags_now | ({STAT_W{sel_q[pd][lane][cls]}} & frags_q[pd][cls]);
+          bytes_now = bytes_now | ({STAT_W{sel_q[pd][lane][cls]}} & bytes_q[pd][cls]);
         end
         frag_sum[pd][lane] = frags_now + STAT_W'(frag_inc_q[pd][lane]);
         byte_sum[pd][lane] = bytes_now + STAT_W'(byte_inc_q[pd][lane]);
@@ -169,32 +165,52 @@ module lve_err_stats
     end
   end
 
-  // Lanes 0 and 1 never select the same class, so at most one writes a counter.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int pd = 0; pd < NPD; pd++) begin
-        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-          frags_q[pd][cls] <= '0;
-          bytes_q[pd][cls] <= '0;
+  // Each pair of counters runs on a clock that its select opens, so a counter
+  // that no lane selects holds without a multiplexer. Lanes 0 and 1 never
+  // select the same class, so at most one writes a counter.
+  //
+  // The gates are also open in reset and in the first cycle after it, so that
+  // the counters clear in a simulator that sees no falling edge of a reset
+  // that starts low. The lanes leave reset empty, so that extra edge writes
+  // zero.
+  for (genvar pd = 0; pd < NPD; pd++) begin : g_port_dir
+    for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
+      logic              counter_en;
+      logic              counter_clk;
+      logic [STAT_W-1:0] frags_next;
+      logic [STAT_W-1:0] bytes_next;
+      logic [STAT_W-1:0] frag_count_q;
+      logic [STAT_W-1:0] byte_count_q;
+
+      if (cls == int'(ERR_NONE)) begin : g_none
+        assign counter_en = none_en_q[pd] || gates_open_q;
+        assign frags_next = none_frag_sum[pd];
+        assign bytes_next = none_byte_sum[pd];
+      end else begin : g_error
+        assign counter_en = sel_q[pd][0][cls] || sel_q[pd][1][cls] || gates_open_q;
+        assign frags_next = sel_q[pd][0][cls] ? frag_sum[pd][0] : frag_sum[pd][1];
+        assign bytes_next = sel_q[pd][0][cls] ? byte_sum[pd][0] : byte_sum[pd][1];
+      end
+
+      lve_clock_gate u_gate (
+          .clk_i    (clk_i),
+          .en_i     (counter_en),
+          .test_en_i(1'b0),
+          .clk_o    (counter_clk)
+      );
+
+      always_ff @(posedge counter_clk or negedge rst_ni) begin
+        if (!rst_ni) begin
+          frag_count_q <= '0;
+          byte_count_q <= '0;
+        end else begin
+          frag_count_q <= frags_next;
+          byte_count_q <= bytes_next;
         end
       end
-    end else begin
-      for (int pd = 0; pd < NPD; pd++) begin
-        if (none_frag_en_q[pd]) begin
-          frags_q[pd][ERR_NONE] <= none_frag_sum[pd];
-        end
-        if (none_byte_en_q[pd]) begin
-          bytes_q[pd][ERR_NONE] <= none_byte_sum[pd];
-        end
-        for (int cls = 1; cls < NUM_CLASSES; cls++) begin
-          if (frag_sel_q[pd][0][cls] || frag_sel_q[pd][1][cls]) begin
-            frags_q[pd][cls] <= frag_sel_q[pd][0][cls] ? frag_sum[pd][0] : frag_sum[pd][1];
-          end
-          if (byte_sel_q[pd][0][cls] || byte_sel_q[pd][1][cls]) begin
-            bytes_q[pd][cls] <= byte_sel_q[pd][0][cls] ? byte_sum[pd][0] : byte_sum[pd][1];
-          end
-        end
-      end
+
+      assign frags_q[pd][cls] = frag_count_q;
+      assign bytes_q[pd][cls] = byte_count_q;
     end
   end
 
@@ -219,11 +235,20 @@ module lve_err_stats
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  logic snap_clk;
+
+  lve_clock_gate u_snap_gate (
+      .clk_i    (clk_i),
+      .en_i     (snap_i || gates_open_q),
+      .test_en_i(1'b0),
+      .clk_o    (snap_clk)
+  );
+
+  always_ff @(posedge snap_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       snap_frags_o <= '0;
       snap_bytes_o <= '0;
-    end else if (snap_i) begin
+    end else begin
       snap_frags_o <= snap_frags;
       snap_bytes_o <= snap_bytes;
     end
@@ -251,17 +276,12 @@ module lve_err_stats
     ));
 
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_checks
-      frag_sel_onehot_a :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(frag_sel_q[pd][lane]));
-
-      byte_sel_onehot_a :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(byte_sel_q[pd][lane]));
+      sel_onehot_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(sel_q[pd][lane]));
     end
 
     lanes_apart_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ((frag_sel_q[pd][0] & frag_sel_q[pd][1]) == '0)
-      && ((byte_sel_q[pd][0] & byte_sel_q[pd][1]) == '0));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (sel_q[pd][0] & sel_q[pd][1]) == '0);
   end
 
   snap_known_a :

@@ -63,6 +63,29 @@ module tb_lve_err_stats;
     forever #(PERIOD / 2) clk = ~clk;
   end
 
+  // GATED CLOCKS
+  // The clock of a counter pair ticks once in each cycle in which an event
+  // changes either counter, and the snapshot clock once for each snapshot.
+  int gated_ticks    [NPD] [NUM_CLASSES];
+  int ticks_base     [NPD] [NUM_CLASSES];
+  int ticks_due      [NPD] [NUM_CLASSES];
+  int snap_ticks;
+  int snap_ticks_base;
+  int snap_ticks_due;
+
+  for (genvar pd = 0; pd < NPD; pd++) begin : g_ticks
+    for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
+      int ticks = 0;
+
+      always @(posedge dut.g_port_dir[pd].g_class[cls].counter_clk) ticks++;
+
+      assign gated_ticks[pd][cls] = ticks;
+    end
+  end
+
+  initial snap_ticks = 0;
+  always @(posedge dut.snap_clk) snap_ticks++;
+
   // MODEL
   // Counters as a snapshot taken now must show them, and the increments of
   // the recent cycles that it cannot show yet.
@@ -135,12 +158,30 @@ module tb_lve_err_stats;
     snap_cls = '0;
   endtask
 
+  // The gates open in reset and once more in the first cycle after it, so
+  // that the counters clear without a falling edge of the reset.
   task automatic apply_reset();
+    int released_ticks[NPD][NUM_CLASSES];
+    int released_snap_ticks;
+
     rst_n = 1'b0;
     clear_inputs();
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+
+    released_ticks = gated_ticks;
+    released_snap_ticks = snap_ticks;
+    @(negedge clk);
+    for (int pd = 0; pd < NPD; pd++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        check(gated_ticks[pd][cls] - released_ticks[pd][cls] == 1, $sformatf(
+              "pd %0d class %0d: counter clock ticked %0d times after reset", pd, cls,
+              gated_ticks[pd][cls] - released_ticks[pd][cls]));
+      end
+    end
+    check(snap_ticks - released_snap_ticks == 1, $sformatf(
+          "snapshot clock ticked %0d times after reset", snap_ticks - released_snap_ticks));
   endtask
 
   task automatic clear_model();
@@ -148,8 +189,12 @@ module tb_lve_err_stats;
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         frags_seen[pd][cls] = 0;
         bytes_seen[pd][cls] = 0;
+        ticks_base[pd][cls] = gated_ticks[pd][cls];
+        ticks_due[pd][cls] = 0;
       end
     end
+    snap_ticks_base = snap_ticks;
+    snap_ticks_due = 0;
     for (int slot = 0; slot < HISTORY; slot++) begin
       for (int pd = 0; pd < NPD; pd++) begin
         for (int cls = 0; cls < NUM_CLASSES; cls++) begin
@@ -265,6 +310,7 @@ module tb_lve_err_stats;
     snap_pd  = lve_pd_t'(pd);
     snap_cls = CLS_W'(cls);
     if (!snap) return;
+    snap_ticks_due++;
 
     snap_due[slot_of(cycle + read_latency)] = 1'b1;
     snap_frags_due[slot_of(cycle + read_latency)] = frags_seen[pd][cls];
@@ -288,6 +334,7 @@ module tb_lve_err_stats;
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         frags_seen[pd][cls] += frags_delta[seen][pd][cls];
         bytes_seen[pd][cls] += bytes_delta[seen][pd][cls];
+        if (frags_delta[seen][pd][cls] != 0 || bytes_delta[seen][pd][cls] != 0) ticks_due[pd][cls]++;
       end
     end
 
@@ -560,6 +607,17 @@ module tb_lve_err_stats;
       check(racing_snaps > 100, $sformatf("only %0d snapshots beside an update", racing_snaps));
       check(pulses_expected > 1000, $sformatf("only %0d counted pulses", pulses_expected));
       check(bytes_seen[0][int'(ERR_NONE)] > (longint'(1) << 32), "byte counter stayed below 2^32");
+
+      for (int pd = 0; pd < NPD; pd++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          check(gated_ticks[pd][cls] - ticks_base[pd][cls] == ticks_due[pd][cls], $sformatf(
+                "pd %0d class %0d: counter clock ticked %0d times for %0d updates", pd, cls,
+                gated_ticks[pd][cls] - ticks_base[pd][cls], ticks_due[pd][cls]));
+        end
+      end
+      check(snap_ticks - snap_ticks_base == snap_ticks_due, $sformatf(
+            "snapshot clock ticked %0d times for %0d snapshots", snap_ticks - snap_ticks_base,
+            snap_ticks_due));
     end
 
     $display("%0d snapshots, %0d beside an update, %0d paired events, %0d counted pulses",
