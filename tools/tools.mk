@@ -15,13 +15,20 @@ SIM = $(SIM_TOOL) sim -F $(1) --top $(2) --seed $(3) $(if $(strip $(4)),-sv_lib 
 GATE_SIM = $(call SIM,$(1) $(2),$(3),$(4),$(5),-nospecify --threads $(NPROC) --build-threads $(NPROC) $(6))
 
 # ELABORATION
-# $(call ELAB,top,file list,trusted macro models)
-ELAB = $(SYNTH_TOOL) lint --top $(1) --rules chip --no-latches $(foreach model,$(3),--ours $(model)) -F $(2)
+# $(call ELAB,top,file list,trusted macro models). The clock-gate wrapper is a
+# black box, so that its latch is not refused. The body of a black box is
+# still elaborated, so the kit's models of the sequential cells declare the
+# gate cell that it names. The lint then warns (SV-258) that the gated clocks
+# race with the registers of their enables, because it cannot see the latch.
+ELAB_BLACKBOXES ?= lve_clock_gate
+ELAB_CELL_MODELS ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v
+ELAB = $(SYNTH_TOOL) lint --top $(1) --rules chip --no-latches $(foreach module,$(ELAB_BLACKBOXES),--blackbox $(module)) \
+	$(foreach model,$(ELAB_CELL_MODELS) $(3),--ours $(model)) -F $(2)
 
 # SYNTHESIS
 # $(call SYNTH,top,file list,SDC,output folder). The standard cells come
 # first because the first library sets the time unit (ps).
-SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF*
 SYNTH = $(SYNTH_TOOL) --top $(1) $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) --sdc $(3) \
 	--same-polarity --threads $(NPROC) $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') \
 	--stages $(4)/stages --stat $(4)/$(1).stat -o $(4)/$(1).v -F $(2)
