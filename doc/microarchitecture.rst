@@ -206,13 +206,13 @@ none    the sent bytes of both events, and events of class none         class no
 The update takes two cycles:
 
 * In the cycle of the events, the lanes are formed and registered with a
-  one-hot class select per counter type. A select stays zero when its
-  increment is zero. The counted pulse to the interrupt status is
-  registered in the same cycle.
+  one-hot class select. A lane has one select for both counter types, and
+  it stays zero when both increments are zero. The counted pulse to the
+  interrupt status is registered in the same cycle.
 * In the next cycle, lanes 0 and 1 read the selected counter through an
-  AND-OR tree, add their increment and write it back under an enable. Class
-  none needs no read select. A counter that no lane selects keeps its value
-  and is not written.
+  AND-OR tree, add their increment and write it back on the gated clock of
+  the class. Class none needs no read select. A counter that no lane
+  selects keeps its value and is not written.
 
 Lanes 0 and 1 never select the same class, so a counter has at most one
 writer in a cycle. Two events of one class in one cycle are summed in lane 0
@@ -224,13 +224,43 @@ cycle: an event shows in a snapshot taken two cycles later, the copy is on
 the output one cycle after the snapshot, and the counted pulse follows the
 event by one cycle.
 
-The flip-flops of the library have no enable input, and synthesis runs
-without clock gates, so each enable becomes a hold multiplexer in front of
-every counter bit. Together with the read trees of lanes 0 and 1, these cost
-more than the 288 adders and the increment registers that went, and the unit
-grew (see the cell counts under timing). The write enables are what a clock
-gate needs. Synthesis of the unit alone with clock gating allowed, which
-``make synth`` does not do, gave 81,161 cells with 1,158 clock gates.
+Each pair of counters, the fragment and the byte counter of one class and
+port-direction, runs on its own gated clock, so 192 gates in the default
+build and one more for the snapshot register. A lane carries one class select
+for both counter types, set when either of its increments is nonzero. The
+gate of an error class opens when lane 0 or lane 1 selects it, and the gate of
+class none when either of its increments is nonzero. The counter of the pair
+that has nothing to add is written with its own value. The flops therefore
+need no hold multiplexer, and the separate fragment and byte selects and the
+two enables of class none (368 registers) are gone. The gate enables come
+from the select registers, a full cycle ahead of the edge that they let
+through. Latencies and the snapshot rule are unchanged.
+
+Every gate is an instance of ``lve_clock_gate``. In synthesis it is the
+library's integrated clock gate ``ICGx2_ASAP7_75t_R``, whose 92 fF load limit
+covers the 96 flops of a pair with their wiring. In simulation it is a latch
+that is transparent while the clock is low, followed by an AND.
+
+==============  =========  ==================================================
+port            direction  function
+==============  =========  ==================================================
+``clk_i``       in         free-running clock
+``en_i``        in         enable, taken while ``clk_i`` is low
+``test_en_i``   in         scan enable, OR-ed with ``en_i`` (tied low, the
+                           design has no scan)
+``clk_o``       out        gated clock
+==============  =========  ==================================================
+
+The gates are also open in reset and in the first cycle after it, driven by
+one register that the reset sets. The counters clear through their
+asynchronous reset in any case, but a simulator that starts the reset
+synchronizer at 0 (Verilator with random start values) sees no falling edge
+of the reset, and a flop then clears only at a clock edge. With the gates shut
+in reset, the layout build's random test in Verilator read random counter
+values. The lanes leave reset empty, so the extra edge after reset writes
+zero. The register keeps the synchronized reset out of the enable logic. With
+the reset itself in the enables, the default build met the clock by only
+23 ps, on the path from the reset synchronizer to ``pready_o``.
 
 Key store protection
 --------------------
