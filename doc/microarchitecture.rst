@@ -495,18 +495,17 @@ cycles in a row. A waiting command also keeps them out. The search lets a
 key load follow the previous command after 17 cycles, the time to write its
 key words once that command is done. When the other commands of a port are
 taken at least 11 cycles apart, the longest busy run is 19 cycles, and 26
-for a repair, which also waits out the hold behind a key load. This stays
-well inside the 64 cycles of the specification. The register block can
-start a command 10 cycles after the previous one was taken, when software
+for a repair, which also waits out the hold behind a key load. The register
+block can start a command 10 cycles after the previous one was taken, when software
 polls and writes at the bus's full speed. A port that is given commands that
 fast without a pause, together with both lanes at their full contract rate,
-can keep its scrubber waiting for up to 75 cycles. The unit test measured at
-most 13 cycles.
+can keep its scrubber waiting for up to 75 cycles. The specification
+therefore states a wait of at most 80 cycles, where the plan had 64. The
+unit test measured at most 13 cycles.
 
 A pass takes ``258 max(N, 7)`` cycles with idle lanes, and at most
-``258 (max(N, 7) + W)`` with a wait bound ``W``, within ``258 (N + 64)``
-for every ``N`` when ``W`` is 57 or less. A row with a repair adds the
-repair's wait and its three merge cycles.
+``258 (max(N, 7) + W)`` with the wait bound ``W`` of 80. A row with a repair
+adds the repair's wait and its three merge cycles.
 
 Area and timing
 ~~~~~~~~~~~~~~~
