@@ -38,11 +38,12 @@ SYNTH = $(SYNTH_TOOL) --top $(1) $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) --sdc
 SYNTH_MET = grep 'FLOW-040' $(1) | grep -qE 'is met|no timed path'
 
 # PLACE AND ROUTE
-# $(call PNR,netlist,SDC,work folder,flow target). The netlist and SDC are
-# laid where the stock flow's synthesis would write them, and make is told
-# they are old, so that the flow starts at the floorplan. Because of that the
-# flow would keep the stages of an earlier run, so the work folder is cleared
-# first.
+# $(call PNR,netlist,SDC,work folder,flow target,flow variables). The
+# netlist and SDC are laid where the stock flow's synthesis would write them,
+# and make is told they are old, so that the flow starts at the floorplan.
+# Because of that the flow would keep the stages of an earlier run, so the
+# work folder is cleared first. The flow variables of a run override those of
+# syn/config.mk.
 PNR_RESULTS = $(1)/results/asap7/$(LAYOUT_NICKNAME)/base
 define PNR
 rm -rf $(3)
@@ -51,7 +52,7 @@ cp $(1) $(call PNR_RESULTS,$(3))/1_2_yosys.v
 cp $(2) $(call PNR_RESULTS,$(3))/1_2_yosys.sdc
 $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(3) OPENROAD_EXE=$(PNR_TOOL) SYNTH_NETLIST_FILES=$(1) NUM_CORES=$(NPROC) \
-	-o $(call PNR_RESULTS,$(3))/1_2_yosys.v -o $(call PNR_RESULTS,$(3))/1_2_yosys.sdc $(4)
+	-o $(call PNR_RESULTS,$(3))/1_2_yosys.v -o $(call PNR_RESULTS,$(3))/1_2_yosys.sdc $(5) $(4)
 endef
 
 PNR_REPORTS = $(1)/reports/asap7/$(LAYOUT_NICKNAME)/base
