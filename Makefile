@@ -139,28 +139,7 @@ synth:
 eq: synth
 	$(call EQ,$(SYNTH_TOP),$(RTL_FILES) $(SYNTH_EXTRA_FILES),$(BUILD)/synth/$(SYNTH_TOP)/$(SYNTH_TOP).v,$(BUILD)/synth/$(SYNTH_TOP)/stages,$(BUILD)/eq/$(SYNTH_TOP))
 
-# LAYOUT
-LAYOUT_SYNTH := $(BUILD)/synth/$(LAYOUT_TOP)
-LAYOUT_WORK := $(CURDIR)/$(BUILD)/pnr
-
-pnr:
-	@mkdir -p $(LAYOUT_SYNTH)
-	$(call SYNTH,$(LAYOUT_TOP),$(RTL_FILES) $(LAYOUT_FILES),$(SDC),$(LAYOUT_SYNTH)) \
-	  2>&1 | tee $(LAYOUT_SYNTH)/synth.log; [ $${PIPESTATUS[0]} -eq 0 ]
-	$(call PNR,$(abspath $(LAYOUT_SYNTH)/$(LAYOUT_TOP).v),$(SDC),$(LAYOUT_WORK),finish)
-	python3 syn/check_layout.py $(call PNR_REPORTS,$(LAYOUT_WORK)) $(call PNR_RESULTS,$(LAYOUT_WORK))
-	$(call EQ,$(LAYOUT_TOP),$(RTL_FILES) $(LAYOUT_FILES),$(call PNR_RESULTS,$(LAYOUT_WORK))/6_final.v,$(LAYOUT_SYNTH)/stages,$(BUILD)/eq/$(LAYOUT_TOP))
-
-# The proof alone, on a netlist of the layout build that is already there, by
-# default the routed one. EQ_STAGES must hold the stages of the synthesis run
-# that the netlist came from.
-EQ_NETLIST ?= $(call PNR_RESULTS,$(LAYOUT_WORK))/6_final.v
-EQ_STAGES ?= $(LAYOUT_SYNTH)/stages
-
-eq-layout:
-	@[ -f $(EQ_NETLIST) ] || { echo "eq-layout: no netlist at $(EQ_NETLIST)"; exit 1; }
-	@[ -d $(EQ_STAGES) ] || { echo "eq-layout: no synthesis stages at $(EQ_STAGES)"; exit 1; }
-	$(call EQ,$(LAYOUT_TOP),$(RTL_FILES) $(LAYOUT_FILES),$(EQ_NETLIST),$(EQ_STAGES),$(BUILD)/eq/$(basename $(notdir $(EQ_NETLIST))))
+include syn/pnr.mk
 
 # GATE LEVEL
 # Runs on a netlist of the layout build, outside CI: the random test of

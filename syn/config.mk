@@ -16,6 +16,7 @@ export ADDITIONAL_LEFS = $(foreach macro,$(LVE_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(LVE_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+export POST_MACRO_PLACE_TCL = $(DESIGN_DIR)/macro_tracks.tcl
 
 # FLOORPLAN
 export CORE_UTILIZATION = 40
@@ -35,4 +36,5 @@ export POST_FLOORPLAN_TCL = $(DESIGN_DIR)/reset_timed.tcl
 export PRE_GLOBAL_PLACE_TCL = $(DESIGN_DIR)/reset_untimed.tcl
 
 # REPORTS
+export PRE_CTS_TCL = $(DESIGN_DIR)/hold_kinds.tcl
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/final_figures.tcl

@@ -30,7 +30,9 @@ puts $figures "nets unrouted $unrouted"
 
 # CELLS AND AREA
 set physical [find_physical_only_masters]
+# The hold repair names its buffers hold1, hold2 and so on.
 set cells 0
+set hold_buffers 0
 set macros 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
@@ -38,12 +40,16 @@ foreach inst [$block getInsts] {
     incr macros
   } elseif { [lsearch -exact $physical [$master getName]] < 0 } {
     incr cells
+    if { [regexp {^hold[0-9]+$} [$inst getName]] } {
+      incr hold_buffers
+    }
   }
 }
 set micron [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
 set core_area [expr { double([$core dx]) * [$core dy] / $micron / $micron }]
 puts $figures "cells $cells"
+puts $figures "hold buffers $hold_buffers"
 puts $figures "macros $macros"
 puts $figures [format "core area %.1f" $core_area]
 

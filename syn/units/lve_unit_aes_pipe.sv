@@ -1,0 +1,38 @@
+// Layout unit: one AES-128 pipeline.
+module lve_unit_aes_pipe
+  import lve_pkg::*;
+(
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               in_valid_i,
+    input  logic [  KEY_W-1:0] in_key_i,
+    input  logic [BLOCK_W-1:0] in_block_i,
+    input  lve_ks_tag_t        in_tag_i,
+    output logic               out_valid_o,
+    output logic [BLOCK_W-1:0] out_block_o,
+    output lve_ks_tag_t        out_tag_o
+);
+
+  logic rst_n;
+
+  lve_reset_sync u_reset_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  lve_aes_pipe #(
+      .tag_t(lve_ks_tag_t)
+  ) u_aes_pipe (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .in_valid_i (in_valid_i),
+      .in_key_i   (in_key_i),
+      .in_block_i (in_block_i),
+      .in_tag_i   (in_tag_i),
+      .out_valid_o(out_valid_o),
+      .out_block_o(out_block_o),
+      .out_tag_o  (out_tag_o)
+  );
+
+endmodule
