@@ -11,59 +11,9 @@ module lve_ecc_dec (
   import lve_pkg::*;
 
   localparam int unsigned HALVES = 2;
-  localparam int unsigned HALF_DATA_W = KEY_W / HALVES;
-  localparam int unsigned HAMMING_W = ECC_HALF_CHECK_W - 1;
-  localparam int unsigned HALF_CODE_W = HALF_DATA_W + ECC_HALF_CHECK_W;
-
-  typedef logic [HAMMING_W-1:0][HALF_DATA_W-1:0] data_masks_t;
-
-  // CODE CONSTANTS
-  // The same position map and row maps as lve_ecc_enc.
-  function automatic data_masks_t data_masks();
-    int unsigned position;
-    data_masks = '0;
-    position   = 2;
-    for (int unsigned index = 0; index < HALF_DATA_W; index++) begin
-      position++;
-      if ((position & (position - 1)) == 0) position++;
-      for (int unsigned check = 0; check < HAMMING_W; check++) begin
-        data_masks[check][index] = position[check];
-      end
-    end
-  endfunction
-
-  function automatic logic [HAMMING_W-1:0] data_position(int unsigned index);
-    int unsigned position;
-    position = 2;
-    for (int unsigned count = 0; count <= index; count++) begin
-      position++;
-      if ((position & (position - 1)) == 0) position++;
-    end
-    return HAMMING_W'(position);
-  endfunction
-
-  localparam data_masks_t DATA_MASKS = data_masks();
-
-  localparam logic [ECC_ROW_W-1:0] ROW_MASKS[HALVES][HAMMING_W] = '{
-      '{
-          9'b010000001,
-          9'b010000010,
-          9'b100000100,
-          9'b100001000,
-          9'b000010000,
-          9'b000100000,
-          9'b001000000
-      },
-      '{
-          9'b100000010,
-          9'b010000010,
-          9'b001000001,
-          9'b000100001,
-          9'b000010000,
-          9'b000001000,
-          9'b000000100
-      }
-  };
+  localparam int unsigned HALF_DATA_W = ECC_HALF_DATA_W;
+  localparam int unsigned HAMMING_W = ECC_HAMMING_W;
+  localparam int unsigned HALF_CODE_W = ECC_HALF_CODE_W;
 
   // DECODE
   lve_ecc_state_e [HALVES-1:0] half_state;
@@ -94,7 +44,7 @@ module lve_ecc_dec (
     // form to stay fast, and synthesis rebalances the trees anyway.
     for (genvar check = 0; check < HAMMING_W; check++) begin : g_syndrome
       assign syndrome[check] = hamming[check]
-          ^ (^(data & DATA_MASKS[check]) ^ ^(row_i & ROW_MASKS[half][check]));
+          ^ (^(data & ECC_DATA_MASKS[check]) ^ ^(row_i & ECC_ROW_MASKS[half][check]));
     end
     assign odd = parity ^ ^{data, hamming};
 
@@ -105,7 +55,7 @@ module lve_ecc_dec (
     end
 
     for (genvar index = 0; index < HALF_DATA_W; index++) begin : g_data_fixed
-      assign data_fixed[index] = data[index] ^ hit[data_position(index)];
+      assign data_fixed[index] = data[index] ^ hit[ecc_data_position(index)];
     end
     for (genvar check = 0; check < HAMMING_W; check++) begin : g_hamming_fixed
       assign hamming_fixed[check] = hamming[check] ^ hit[1<<check];

@@ -398,6 +398,62 @@ package lve_pkg;
   localparam int unsigned SCRUB_INTERVAL_W = 16;
   localparam int unsigned SCRUB_INTERVAL_RESET = 1024;
 
+  // Code of one half: data bit i sits at the (i + 1)-th Hamming position from
+  // 3 up that is not a power of two, check bit j at 2^j and the overall parity
+  // at 0.
+  localparam int unsigned ECC_HALF_DATA_W = KEY_W / 2;
+  localparam int unsigned ECC_HAMMING_W = ECC_HALF_CHECK_W - 1;
+  localparam int unsigned ECC_HALF_CODE_W = ECC_HALF_DATA_W + ECC_HALF_CHECK_W;
+
+  typedef logic [ECC_HAMMING_W-1:0][ECC_HALF_DATA_W-1:0] lve_ecc_data_masks_t;
+
+  function automatic logic [ECC_HAMMING_W-1:0] ecc_data_position(int unsigned index);
+    int unsigned position;
+    position = 2;
+    for (int unsigned count = 0; count <= index; count++) begin
+      position++;
+      if ((position & (position - 1)) == 0) position++;
+    end
+    return ECC_HAMMING_W'(position);
+  endfunction
+
+  function automatic lve_ecc_data_masks_t ecc_data_masks();
+    logic [ECC_HAMMING_W-1:0] position;
+    ecc_data_masks = '0;
+    for (int unsigned index = 0; index < ECC_HALF_DATA_W; index++) begin
+      position = ecc_data_position(index);
+      for (int unsigned check = 0; check < ECC_HAMMING_W; check++) begin
+        ecc_data_masks[check][index] = position[check];
+      end
+    end
+  endfunction
+
+  localparam lve_ecc_data_masks_t ECC_DATA_MASKS = ecc_data_masks();
+
+  // Row bits that enter each Hamming check bit, check 0 first. Half 1 takes
+  // the map of half 0 on the bit-reversed row, so the two maps share no
+  // kernel and every other row gives a nonzero syndrome in some half.
+  localparam logic [ECC_ROW_W-1:0] ECC_ROW_MASKS[2][ECC_HAMMING_W] = '{
+      '{
+          9'b010000001,
+          9'b010000010,
+          9'b100000100,
+          9'b100001000,
+          9'b000010000,
+          9'b000100000,
+          9'b001000000
+      },
+      '{
+          9'b100000010,
+          9'b010000010,
+          9'b001000001,
+          9'b000100001,
+          9'b000010000,
+          9'b000001000,
+          9'b000000100
+      }
+  };
+
   typedef enum logic [1:0] {
     ECC_CLEAN         = 2'd0,
     ECC_CORRECTED     = 2'd1,
