@@ -2,15 +2,15 @@
 module lve_unit_aes_pipe
   import lve_pkg::*;
 (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  logic               in_valid_i,
-    input  logic [  KEY_W-1:0] in_key_i,
-    input  logic [BLOCK_W-1:0] in_block_i,
-    input  lve_ks_tag_t        in_tag_i,
-    output logic               out_valid_o,
-    output logic [BLOCK_W-1:0] out_block_o,
-    output lve_ks_tag_t        out_tag_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      in_valid_i,
+    input  logic        [  KEY_W-1:0] in_key_i,
+    input  logic        [BLOCK_W-1:0] in_block_i,
+    input  lve_ks_tag_t               in_tag_i,
+    output logic                      out_valid_o,
+    output logic        [BLOCK_W-1:0] out_block_o,
+    output lve_ks_tag_t               out_tag_o
 );
 
   logic rst_n;

@@ -6,18 +6,18 @@ module lve_unit_err_stats
     localparam int unsigned NPD = 2 * CFG.ports,
     localparam int unsigned CLS_W = $bits(lve_err_e)
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic         [    NPD-1:0]        intake_valid_i,
-    input  lve_stat_ev_t [    NPD-1:0]        intake_ev_i,
-    input  logic         [    NPD-1:0]        combine_valid_i,
-    input  lve_stat_ev_t [    NPD-1:0]        combine_ev_i,
-    input  logic                              snap_i,
-    input  lve_pd_t                           snap_pd_i,
-    input  logic         [  CLS_W-1:0]        snap_cls_i,
-    output logic         [ STAT_W-1:0]        snap_frags_o,
-    output logic         [ STAT_W-1:0]        snap_bytes_o,
-    output logic         [NUM_CLASSES-1:1]    counted_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic         [        NPD-1:0] intake_valid_i,
+    input  lve_stat_ev_t [        NPD-1:0] intake_ev_i,
+    input  logic         [        NPD-1:0] combine_valid_i,
+    input  lve_stat_ev_t [        NPD-1:0] combine_ev_i,
+    input  logic                           snap_i,
+    input  lve_pd_t                        snap_pd_i,
+    input  logic         [      CLS_W-1:0] snap_cls_i,
+    output logic         [     STAT_W-1:0] snap_frags_o,
+    output logic         [     STAT_W-1:0] snap_bytes_o,
+    output logic         [NUM_CLASSES-1:1] counted_o
 );
 
   logic rst_n;
@@ -29,8 +29,8 @@ module lve_unit_err_stats
   );
 
   // UNPACKED ARRAYS OF THE UNIT
-  lve_stat_ev_t intake_ev  [NPD];
-  lve_stat_ev_t combine_ev [NPD];
+  lve_stat_ev_t intake_ev [NPD];
+  lve_stat_ev_t combine_ev[NPD];
 
   for (genvar pd = 0; pd < NPD; pd++) begin : g_pd
     assign intake_ev[pd]  = intake_ev_i[pd];

@@ -6,24 +6,24 @@ module lve_unit_ks_sched
     localparam int unsigned NPD = 2 * CFG.ports,
     localparam int unsigned PIPES = CFG.pipelines
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic        [STAMP_W-1:0]           stamp_i,
-    input  logic        [    NPD-1:0]           req_valid_i,
-    input  lve_ks_req_t [    NPD-1:0]           req_i,
-    output logic        [    NPD-1:0]           req_ready_o,
-    output logic        [  PIPES-1:0]           pipe_valid_o,
-    output logic        [  PIPES-1:0][ KEY_W-1:0] pipe_key_o,
-    output logic        [  PIPES-1:0][BLOCK_W-1:0] pipe_block_o,
-    output lve_ks_tag_t [  PIPES-1:0]           pipe_tag_o,
-    output logic        [    NPD-1:0]           discard_valid_o,
-    output logic        [    NPD-1:0][ RING_W-1:0] discard_slot_o,
-    input  logic        [CFG.ports-1:0]         ds_tick_i,
-    input  logic        [CFG.ports-1:0]         ds_cancel_i,
-    output logic                                backlog_ok_o,
-    input  logic                                hold_i,
-    output logic        [  PIPES-1:0][ STAT_W-1:0] issued_o,
-    output logic        [ STAT_W-1:0]           us_discards_o
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic        [  STAMP_W-1:0]              stamp_i,
+    input  logic        [      NPD-1:0]              req_valid_i,
+    input  lve_ks_req_t [      NPD-1:0]              req_i,
+    output logic        [      NPD-1:0]              req_ready_o,
+    output logic        [    PIPES-1:0]              pipe_valid_o,
+    output logic        [    PIPES-1:0][  KEY_W-1:0] pipe_key_o,
+    output logic        [    PIPES-1:0][BLOCK_W-1:0] pipe_block_o,
+    output lve_ks_tag_t [    PIPES-1:0]              pipe_tag_o,
+    output logic        [      NPD-1:0]              discard_valid_o,
+    output logic        [      NPD-1:0][ RING_W-1:0] discard_slot_o,
+    input  logic        [CFG.ports-1:0]              ds_tick_i,
+    input  logic        [CFG.ports-1:0]              ds_cancel_i,
+    output logic                                     backlog_ok_o,
+    input  logic                                     hold_i,
+    output logic        [    PIPES-1:0][ STAT_W-1:0] issued_o,
+    output logic        [   STAT_W-1:0]              us_discards_o
 );
 
   logic rst_n;
@@ -35,12 +35,12 @@ module lve_unit_ks_sched
   );
 
   // UNPACKED ARRAYS OF THE UNIT
-  lve_ks_req_t                 req          [  NPD];
-  logic        [  KEY_W-1:0]   pipe_key     [PIPES];
-  logic        [BLOCK_W-1:0]   pipe_block   [PIPES];
-  lve_ks_tag_t                 pipe_tag     [PIPES];
-  logic        [ RING_W-1:0]   discard_slot [  NPD];
-  logic        [ STAT_W-1:0]   issued       [PIPES];
+  lve_ks_req_t               req         [  NPD];
+  logic        [  KEY_W-1:0] pipe_key    [PIPES];
+  logic        [BLOCK_W-1:0] pipe_block  [PIPES];
+  lve_ks_tag_t               pipe_tag    [PIPES];
+  logic        [ RING_W-1:0] discard_slot[  NPD];
+  logic        [ STAT_W-1:0] issued      [PIPES];
 
   for (genvar pd = 0; pd < NPD; pd++) begin : g_pd
     assign req[pd]            = req_i[pd];

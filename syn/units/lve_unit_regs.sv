@@ -6,52 +6,52 @@ module lve_unit_regs
     localparam int unsigned PIPES = CFG.pipelines,
     localparam int unsigned CLS_W = $bits(lve_err_e)
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 psel_i,
-    input  logic                                 penable_i,
-    input  logic                                 pwrite_i,
-    input  logic         [           11:0]       paddr_i,
-    input  logic         [           31:0]       pwdata_i,
-    input  logic         [            3:0]       pstrb_i,
-    input  logic         [            2:0]       pprot_i,
-    output logic         [           31:0]       prdata_o,
-    output logic                                 pready_o,
-    output logic                                 pslverr_o,
-    input  logic                                 ready_i,
-    input  logic                                 zeroizing_i,
-    output logic         [FRAME_LEN_W-1:0]       frame_len_ds_o,
-    output logic         [FRAME_LEN_W-1:0]       frame_len_us_o,
-    output logic         [NUM_CLASSES-1:0]       us_policy_o,
-    output logic         [  CFG.ports-1:0]       cmd_valid_o,
-    output lve_cmd_t                             cmd_o,
-    input  logic         [  CFG.ports-1:0]       cmd_ready_i,
-    input  logic         [  CFG.ports-1:0]       rsp_valid_i,
-    input  lve_cmd_rsp_t [  CFG.ports-1:0]       rsp_i,
-    input  logic         [      PIPES-1:0][STAT_W-1:0] issued_i,
-    output logic                                 cnt_snap_o,
-    output lve_pd_t                              cnt_pd_o,
-    output logic         [      CLS_W-1:0]       cnt_cls_o,
-    input  logic         [     STAT_W-1:0]       cnt_frags_i,
-    input  logic         [     STAT_W-1:0]       cnt_bytes_i,
-    input  logic         [NUM_CLASSES-1:1]       counted_i,
-    output lve_scrub_cfg_t                       scrub_cfg_o,
-    output lve_ecc_inject_t [  CFG.ports-1:0]    inject_o,
-    input  logic         [  CFG.ports-1:0]       inject_done_i,
-    input  logic         [  CFG.ports-1:0]       ecc_valid_i,
-    input  lve_ecc_ev_t  [  CFG.ports-1:0]       ecc_i,
-    input  logic         [  CFG.ports-1:0]       scrub_pass_i,
-    output logic                                 irq_o,
-    output logic                                 hold_o,
-    output logic                                 kat_valid_o,
-    output logic         [        KEY_W-1:0]     kat_key_o,
-    output logic         [      BLOCK_W-1:0]     kat_block_o,
-    output lve_ks_tag_t  [        PIPES-1:0]     kat_tag_o,
-    input  logic         [        PIPES-1:0]     res_valid_i,
-    input  logic         [        PIPES-1:0][BLOCK_W-1:0] res_block_i,
-    input  lve_ks_tag_t  [        PIPES-1:0]     res_tag_i,
-    output logic                                 selftest_done_o,
-    output logic                                 selftest_fail_o
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic                                           psel_i,
+    input  logic                                           penable_i,
+    input  logic                                           pwrite_i,
+    input  logic            [           11:0]              paddr_i,
+    input  logic            [           31:0]              pwdata_i,
+    input  logic            [            3:0]              pstrb_i,
+    input  logic            [            2:0]              pprot_i,
+    output logic            [           31:0]              prdata_o,
+    output logic                                           pready_o,
+    output logic                                           pslverr_o,
+    input  logic                                           ready_i,
+    input  logic                                           zeroizing_i,
+    output logic            [FRAME_LEN_W-1:0]              frame_len_ds_o,
+    output logic            [FRAME_LEN_W-1:0]              frame_len_us_o,
+    output logic            [NUM_CLASSES-1:0]              us_policy_o,
+    output logic            [  CFG.ports-1:0]              cmd_valid_o,
+    output lve_cmd_t                                       cmd_o,
+    input  logic            [  CFG.ports-1:0]              cmd_ready_i,
+    input  logic            [  CFG.ports-1:0]              rsp_valid_i,
+    input  lve_cmd_rsp_t    [  CFG.ports-1:0]              rsp_i,
+    input  logic            [      PIPES-1:0][ STAT_W-1:0] issued_i,
+    output logic                                           cnt_snap_o,
+    output lve_pd_t                                        cnt_pd_o,
+    output logic            [      CLS_W-1:0]              cnt_cls_o,
+    input  logic            [     STAT_W-1:0]              cnt_frags_i,
+    input  logic            [     STAT_W-1:0]              cnt_bytes_i,
+    input  logic            [NUM_CLASSES-1:1]              counted_i,
+    output lve_scrub_cfg_t                                 scrub_cfg_o,
+    output lve_ecc_inject_t [  CFG.ports-1:0]              inject_o,
+    input  logic            [  CFG.ports-1:0]              inject_done_i,
+    input  logic            [  CFG.ports-1:0]              ecc_valid_i,
+    input  lve_ecc_ev_t     [  CFG.ports-1:0]              ecc_i,
+    input  logic            [  CFG.ports-1:0]              scrub_pass_i,
+    output logic                                           irq_o,
+    output logic                                           hold_o,
+    output logic                                           kat_valid_o,
+    output logic            [      KEY_W-1:0]              kat_key_o,
+    output logic            [    BLOCK_W-1:0]              kat_block_o,
+    output lve_ks_tag_t     [      PIPES-1:0]              kat_tag_o,
+    input  logic            [      PIPES-1:0]              res_valid_i,
+    input  logic            [      PIPES-1:0][BLOCK_W-1:0] res_block_i,
+    input  lve_ks_tag_t     [      PIPES-1:0]              res_tag_i,
+    output logic                                           selftest_done_o,
+    output logic                                           selftest_fail_o
 );
 
   logic rst_n;
@@ -63,13 +63,13 @@ module lve_unit_regs
   );
 
   // UNPACKED ARRAYS OF THE UNITS
-  lve_cmd_rsp_t               rsp       [CFG.ports];
-  lve_ecc_inject_t            inject    [CFG.ports];
-  lve_ecc_ev_t                ecc       [CFG.ports];
-  logic         [ STAT_W-1:0] issued    [    PIPES];
-  lve_ks_tag_t                kat_tag   [    PIPES];
-  logic         [BLOCK_W-1:0] res_block [    PIPES];
-  lve_ks_tag_t                res_tag   [    PIPES];
+  lve_cmd_rsp_t                  rsp      [CFG.ports];
+  lve_ecc_inject_t               inject   [CFG.ports];
+  lve_ecc_ev_t                   ecc      [CFG.ports];
+  logic            [ STAT_W-1:0] issued   [    PIPES];
+  lve_ks_tag_t                   kat_tag  [    PIPES];
+  logic            [BLOCK_W-1:0] res_block[    PIPES];
+  lve_ks_tag_t                   res_tag  [    PIPES];
 
   for (genvar port = 0; port < CFG.ports; port++) begin : g_port
     assign rsp[port]      = rsp_i[port];
@@ -78,10 +78,10 @@ module lve_unit_regs
   end
 
   for (genvar pipe = 0; pipe < PIPES; pipe++) begin : g_pipe
-    assign issued[pipe]     = issued_i[pipe];
-    assign kat_tag_o[pipe]  = kat_tag[pipe];
-    assign res_block[pipe]  = res_block_i[pipe];
-    assign res_tag[pipe]    = res_tag_i[pipe];
+    assign issued[pipe]    = issued_i[pipe];
+    assign kat_tag_o[pipe] = kat_tag[pipe];
+    assign res_block[pipe] = res_block_i[pipe];
+    assign res_tag[pipe]   = res_tag_i[pipe];
   end
 
   lve_apb_regs #(
