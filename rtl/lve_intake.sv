@@ -99,6 +99,7 @@ module lve_intake
   logic         [FRAME_LEN_W-1:0] prev_end;
   logic         [FRAME_LEN_W-1:0] frag_start;
   logic         [FRAME_LEN_W-1:0] frag_end;
+  logic         [  FRAME_LEN_W:0] end_carry;  // offset + length + ~frame_len
   logic                           desc_bad;
   lve_err_e                       intake_err;
   logic                           as_received;
@@ -156,8 +157,14 @@ module lve_intake
   // HEADER AND DESCRIPTOR CHECKS
   assign frag_start = FRAME_LEN_W'(s_tuser_i.desc.offset);
   assign frag_end = frag_start + FRAME_LEN_W'(s_tuser_i.desc.length);
+
+  // Compare the end with the frame length in the carry of one three-input add
+  // rather than through frag_end, because the add and compare in series
+  // missed the clock. The sum cannot wrap: offset + length < 2**FRAME_LEN_W.
+  assign end_carry = {1'b0, frag_start} + (FRAME_LEN_W + 1)'(s_tuser_i.desc.length) +
+      {1'b0, ~frame_len};
   assign desc_bad = (s_tuser_i.desc.length == '0) || (s_tuser_i.desc.offset[LANE_W-1:0] != '0) ||
-      (frag_start < prev_end) || (frag_end > frame_len);
+      (frag_start < prev_end) || end_carry[FRAME_LEN_W];
 
   always_comb begin
     intake_err = ERR_NONE;
