@@ -85,8 +85,9 @@ module lve_key_store #(
   assign read_row = row_of(bcast_i, onu_i, read_slot_i);
   assign load_row = row_of(bcast_i, onu_i, load_slot_i);
 
-  assign superseded = decide_q.superseded || zeroize_i || sweep_i
-      || (load_i && load_row == decide_q.row);
+  // A load in this cycle needs no term here, because its bits are set a cycle
+  // later and then override the poisoning of an older read.
+  assign superseded = decide_q.superseded || zeroize_i || sweep_i;
   assign poison = decide_q.valid && state_q == ECC_UNCORRECTABLE && decide_q.slot_valid
       && !decide_q.dead;
   assign poison_apply = poison && !superseded;
@@ -112,10 +113,16 @@ module lve_key_store #(
     end
   end
 
+  logic write_q;
+  logic write_bcast_q;
+  logic [ROW_W-1:0] write_row_q;
+
   // VALID, FRESH AND POISONED BITS
   // A poisoning comes from a read ordered before the stage-4 command, and a
   // load after a lazy take can name the slot that the take made stale, so the
-  // load is applied last.
+  // load is applied last. Its bits are set from the write registers, a cycle
+  // after the check, to keep the load's checks off these flops. The merge
+  // leaves the slot behind a load empty, so no op reads them in between.
   logic [1:0] valid_q[CFG.onus];
   logic [1:0] fresh_q[CFG.onus];
   logic [1:0] poisoned_q[CFG.onus];
@@ -158,23 +165,22 @@ module lve_key_store #(
           poisoned_q[decide_q.row[1+:ONU_W]][decide_q.row[0]] <= 1'b1;
         end
       end
-      if (bcast_i) begin
-        if (stale_i) begin
+      if (stale_i) begin
+        if (bcast_i) begin
           bcast_fresh_q[stale_slot_i] <= 1'b0;
-        end
-        if (load_i) begin
-          bcast_valid_q[load_slot_i]    <= 1'b1;
-          bcast_fresh_q[load_slot_i]    <= 1'b1;
-          bcast_poisoned_q[load_slot_i] <= 1'b0;
-        end
-      end else begin
-        if (stale_i) begin
+        end else begin
           fresh_q[onu_i][stale_slot_i] <= 1'b0;
         end
-        if (load_i) begin
-          valid_q[onu_i][load_slot_i]    <= 1'b1;
-          fresh_q[onu_i][load_slot_i]    <= 1'b1;
-          poisoned_q[onu_i][load_slot_i] <= 1'b0;
+      end
+      if (write_q) begin
+        if (write_bcast_q) begin
+          bcast_valid_q[write_row_q[0]]    <= 1'b1;
+          bcast_fresh_q[write_row_q[0]]    <= 1'b1;
+          bcast_poisoned_q[write_row_q[0]] <= 1'b0;
+        end else begin
+          valid_q[write_row_q[1+:ONU_W]][write_row_q[0]]    <= 1'b1;
+          fresh_q[write_row_q[1+:ONU_W]][write_row_q[0]]    <= 1'b1;
+          poisoned_q[write_row_q[1+:ONU_W]][write_row_q[0]] <= 1'b0;
         end
       end
     end
@@ -184,9 +190,6 @@ module lve_key_store #(
   // A load is written one cycle after its check and a repair from the decide
   // stage register. The merge leaves one empty slot behind a load and two
   // behind a repair, so no read meets either write.
-  logic write_q;
-  logic write_bcast_q;
-  logic [ROW_W-1:0] write_row_q;
   logic repair_write;
   logic [KEY_W-1:0] encode_key;
   logic [ROW_W-1:0] encode_row;
