@@ -383,9 +383,10 @@ cycle    stage                        key store
 m        merge                        scrub read or repair enters a free slot
 m+1..3   hash, classify, select
 m+4      switch and key               row read (key and check RAMs, or broadcast flops);
-                                      load accepted, valid, fresh and poisoned bits set
+                                      load accepted
 m+5      check                        decoder on the row read, into the check register;
-                                      load written with the encoder
+                                      load written with the encoder, its valid, fresh
+                                      and poisoned bits set
 m+6      decide                       corrected key used; poisoning, counting, repair
                                       request; repair written from the check register
 m+7      decision out
@@ -415,8 +416,10 @@ and two things can happen to its slot in between:
 
 An event is counted when the slot was valid at the read and the read is not
 dead: a corrected fragment or scrub read, or an uncorrectable read of any
-source. The poisoning clears valid and fresh. A load or a zeroize in the key
-stage is applied after a poisoning in the decide stage. In the switch
+source. The poisoning clears valid and fresh. A zeroize in the key stage is
+applied after a poisoning in the decide stage, and a load sets its bits in
+the next cycle, after any poisoning of that cycle, so the load always wins.
+The slot behind a load is empty, so no op sees the bits in between. In the switch
 scheduler a poisoned slot counts as loaded for the in-use, pending and grace
 refusals, except as the target of a switch that neither direction has taken.
 Announcements see only the cleared valid bit, so a poisoned slot is empty.
@@ -531,14 +534,29 @@ Timing
 ------
 
 ``make synth`` synthesizes the default build at the ASAP7 slow corner (RVT,
-SS) against ``syn/lve.sdc``. The last run gave 1,171,724 cells, 286,025 of
-them registers, and met the 1.876 ns clock with 65 ps to spare by the
-synthesis tool's estimate of the layout. Its latest path runs from the cycle
-counter into the queue state of the keystream scheduler. Earlier runs met the
-clock with 77 ps (after the statistics rebuild), 92 ps (before it) and 59 ps
-(before the scheduler's rank was changed to signed slack), each with the
-latest path inside the scheduler. Only the single latest path is recorded.
-The layout build's timing after the router is under "Layout" below.
+SS) against ``syn/lve.sdc``. The last run, on this release's RTL, gave
+1,294,731 cells, 325,924 of them registers, and 104 macros (8
+``fakeram_256x128``, 32 ``fakeram_256x64``, 48 ``fakeregfile_128x64`` and 16
+``fakeregfile_64x64``, as before key store protection), and met the 1.876 ns
+clock with 79 ps to spare by the synthesis tool's estimate of the layout.
+Its latest path runs from a head pointer of the keystream scheduler into its
+queue state. The layout build's timing after the router is under "Layout"
+below.
+
+Two runs on the way there missed the clock. With key store protection the
+default build grew by about 158,000 cells, most of them the check bits of
+the key rows in flops, and the estimate's port wires grew with the die. The
+first run missed by 15 ps from a US TUSER input through the intake's
+descriptor check into its drop register, because the check added the
+fragment's offset and length and then compared the sum with the frame
+length. The intake now takes that compare from the carry of one three-input
+add. The next run missed by 67 ps from the switch scheduler's context
+register into the poisoned bits of the key store, through the refusal rules
+of a key load and the write decode of 258 slots. A load now sets its slot's
+valid, fresh and poisoned bits from the key write registers, one cycle after
+its check. The merge leaves the slot behind a load empty, so no op reads the
+bits in that cycle, and a poisoning from an older read in that cycle is
+overridden by the load, as before.
 
 The area is dominated by the AES pipelines, the FIFOs of the CB generators
 (which hold whole decisions with their keys), the record arrays and keystream
@@ -551,15 +569,25 @@ default sizes (8 ports) by the same recipe, ``make synth
 SYNTH_TOP=lve_err_stats``. The default build after the rebuild also holds
 the change to the delay line's side arrays (see the warnings below).
 
-=======================  ======  =========  =========  =====
-design                   RTL     cells      registers  slack
-=======================  ======  =========  =========  =====
-default build            before  1,155,064  287,777    92 ps
-default build            after   1,158,774  286,025    77 ps
-default build            last    1,171,724  286,025    65 ps
-``lve_err_stats`` alone  before  84,305     21,819     62 ps
-``lve_err_stats`` alone  after   99,109     20,075     99 ps
-=======================  ======  =========  =========  =====
+=======================  =============  =========  =========  ======
+design                   RTL            cells      registers  slack
+=======================  =============  =========  =========  ======
+default build            before         1,155,064  287,777    92 ps
+default build            after          1,158,774  286,025    77 ps
+default build            release 1.0    1,171,724  286,025    65 ps
+default build            clock gates    1,135,240  285,778    105 ps
+default build            this release   1,294,731  325,924    79 ps
+``lve_err_stats`` alone  before         84,305     21,819     62 ps
+``lve_err_stats`` alone  after          99,109     20,075     99 ps
+``lve_err_stats`` alone  clock gates    81,856     19,708     55 ps
+=======================  =============  =========  =========  ======
+
+The rows "clock gates" come from the statistics counters on gated clocks
+(193 gates in the default build), before key store protection, and the last
+two default-build rows use the current ``syn/lve.sdc``, whose port delays
+count from a register's clock pin and whose hold uncertainty is 10 ps. With
+the gates the unit alone is 17,253 cells smaller than with the hold
+multiplexers.
 
 A third run of ``make synth`` on the earlier RTL with only the side-array
 change gave 1,153,294 cells, 287,777 registers and 118 ps. The statistics
@@ -573,52 +601,231 @@ which together cost 12,950 cells.
 Layout
 ------
 
-``make pnr`` synthesizes the layout build (2 ports, 2 pipelines) and takes it
-through the stock OpenROAD flow on ASAP7 from ``syn/config.mk`` and
-``syn/lve.sdc``, at the WC and BC corners. The 26 macros of the RAM wrappers
-are placed by the flow with a halo of 2 um. ``syn/check_layout.py`` then
-reads the flow's reports and fails on a missed criterion, a missing report or
-a line it cannot parse.
+The layout build (2 ports, 2 pipelines) synthesizes to about 330,000 cells,
+far more than the 40,000 up to which the requirements take a layout whole,
+so we lay it out unit by unit. ``make pnr`` takes every unit through the
+stock OpenROAD flow on ASAP7, at the WC and BC corners, from the one
+``syn/config.mk`` and ``syn/lve.sdc``. ``make pnr-whole`` takes the whole
+build through the same flow. ``PNR_UNITS`` narrows ``make pnr`` to a list of
+units (``make pnr PNR_UNITS=port_ctrl``). Each run is synthesized on its own,
+laid out, proved equal to its RTL by the equivalence check, and then checked
+by ``syn/check_layout.py``.
+
+A unit top in ``syn/units/`` wraps one unit with ``LVE_CFG_LAYOUT`` and its
+own reset synchronizer, so that the reset reaches the unit as it does in the
+engine and the port delays have a register of the unit to count from.
+Arrays of structs become packed ports. A unit that serves one direction is
+laid out in the direction with the larger build:
+
+====================  =========  ==================================
+unit top              direction  cells in synthesis, DS and US
+====================  =========  ==================================
+``lve_unit_intake``   US         2,408 and 2,712
+``lve_unit_cb_gen``   DS         15,787 and 14,404
+``lve_unit_combine``  DS         32,071 and 19,482 (only DS has the
+                                 delay-line register files)
+====================  =========  ==================================
+
+The other unit tops are ``lve_unit_port_ctrl`` (merge, classifier, switch
+scheduler, key store and reuse guards), ``lve_unit_ks_sched``,
+``lve_unit_aes_pipe`` (one pipeline), ``lve_unit_err_stats`` and
+``lve_unit_regs`` (the APB registers beside the self-test).
+
+Flow settings
+~~~~~~~~~~~~~
 
 * The synchronized reset drives every register from one pin until placement
   buffers it, so its paths are set false up to placement
   (``syn/reset_untimed.tcl``) and timed again from then on
   (``syn/reset_timed.tcl``).
-* Every port has a maximum and a minimum delay against ``clk``. Some inputs
-  reach macro pins through logic alone (``m_ds_tready_i`` reaches a read
-  enable), and the minimum delays refer to the ideal clock edge, so hold
-  repair pads these inputs by about the insertion delay of the clock tree.
+* Every port has a maximum and a minimum delay. They count from the clock at
+  the first flop of the reset synchronizer (``-reference_pin``), because the
+  neighbour's registers hang on the same clock tree as ours. Before the tree
+  is built that pin sees the ideal edge.
+* The clock uncertainty is 50 ps at setup and 10 ps at hold. Jitter does not
+  move the two ends of a hold check apart.
+* After the macros are placed, ``syn/macro_tracks.tcl`` moves each macro by
+  less than one M5 pitch (48 nm) in x, so that its pin column lies midway
+  between two M5 tracks. The halo stays at 2 um.
+* ``syn/hold_kinds.tcl`` counts the hold misses at BC by kind, after the clock
+  tree and before the hold repair, into ``4_hold_kinds.rpt``.
+  ``syn/final_figures.tcl`` writes slack per corner, unrouted nets, cells,
+  hold buffers, macros and the core area into ``6_figures.rpt``.
 * The register-file macros take their write mask from the write enable and
   their unused data columns from the top data bit. Constant pins each got a
   tie cell at the macro's pin edge, where some 1,160 of them crowded out pin
   access.
 
-The layout does not close. Every run leaves router DRC violations at the pin
-edges of ``fakeregfile_128x64`` macros, on M4 against the macros' own supply
-strips, and the flow then refuses parasitic extraction, so no run has
-signed-off slack. The macro placer keeps the halo on the pin side of a macro
-only, and the buffers of the write-mask fan-out and the hold buffers of the
-inputs crowd the pin edges. The slack below is the global-route estimate.
+The layout check reads, for every run, the figures, the router's DRC report,
+the hold kinds, the wall time, the final SDC and the final netlist. It fails
+on a missing report or line, a line it cannot parse, negative setup or hold
+slack (worst or total) at either corner, a router DRC violation, an unrouted
+net, or a port without both a minimum and a maximum delay. It prints one row
+per run, and the hold kinds below the table.
 
-=======  ===========================  ===============  =============================  =======  ==========
-run      RTL                          DRC (shorts)     setup and hold, global route   cells    core area
-=======  ===========================  ===============  =============================  =======  ==========
-first    before the statistics        1,656 (139)      WC setup -2.57 ps, BC hold     447,269  156,909
-         rebuild, ties on the masks                    -0.64 ps                                um^2
-second   before the statistics        734 (1)          WC setup -5.33 ps, hold met    444,398  156,994
-         rebuild                                                                               um^2
-release  this release                 1,234 (190)      worst setup +23.43 ps over     335,232  157,187
-                                                       both corners, no per-corner             um^2
-                                                       figure
-=======  ===========================  ===============  =============================  =======  ==========
+Router DRC at the register files
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The first two runs had the per-corner figures of the layout check's hook on
-the global-route estimate, with cells counted after the router. The release
-run stopped at the same extraction fault before that hook, so only the
-flow's own global-route report (worst slack over both corners, shortest
-period 1,852.57 ps) and the cell count at the floorplan are known. Hold was
-met at both corners in the second run at the cost of about 89,000 hold
-buffers.
+Earlier runs of the whole build left 734 to 1,656 router DRC violations at
+the pin edges of the ``fakeregfile_128x64`` macros, and extraction was refused
+where some were shorts. We looked for the cause on the port control unit,
+which holds six of them. Its first run left 272 markers, every one along the
+pin edge of a single macro, on M4 (spacing, end of line, corner spacing and
+67 shorts) against the macro's own ``VDD`` and ``VSS`` strips.
+
+The register files have their 212 pins on M4 along one edge. Their M4 supply
+strips end 48 nm inside that edge, beside every fourth pin, and their M4
+obstruction starts only 100 nm inside it. The router uses the open strip of
+M4 between the pins and the obstruction in two ways:
+
+* Where an M5 track runs through a pin, it drops a via straight from M5 onto
+  the pin, and the via's landing on M4 comes within the spacing of the supply
+  strip. The macro placer leaves a macro at any x, so whether a macro breaks
+  depends on where its pin column falls against the 48 nm track pitch, and
+  the count varies from run to run. Every macro that broke had an M5 track 5
+  to 11 nm inside its pin column, and the DEF shows a ``VIA45`` on the pin.
+  ``syn/macro_tracks.tcl`` now centres every pin column between two tracks.
+* Where the channel in front of the pins is crowded, the router comes down
+  from M5 through a via inside the macro, 84 nm from its edge between two
+  supply strips, and runs on M4 to the pin. This left 3 markers on one net in
+  the whole build, where the pins of a context RAM faced the back of the
+  other one across 2.3 um. A 5 um halo did not cure it. One run of the whole
+  build was then clean, but the port control unit left 3 markers of the same
+  kind at a context RAM whose pins faced the other one across 5.1 um, and the
+  whole build without key store protection left 3 again, so the halo went
+  back to 2 um.
+
+Two settings that we tried did not help. With an 8 um halo (before the track
+alignment) another macro of the port control unit broke, with 345 markers.
+The macro-aware grid of the platform (``BLOCKS_grid_strategy.tcl``, with a
+ring and 2 um of core margin) left 426 markers at one macro's pin edge. The
+M5 straps of the flat grid do run across the macros, but no marker lay at a
+strap.
+
+The second kind remains. The next step is an obstruction on M4 (or on the
+via layer above it) over the strip between a register file's pins and its
+own obstruction, so that the router reaches the pins from outside the macro
+only.
+
+Hold repair
+~~~~~~~~~~~
+
+A run of the whole build needed about 89,000 hold buffers out of 444,000
+cells. On the port control unit the first run inserted 5,101 hold buffers,
+the most that the repair allows (20 % of the cells), and left misses.
+Counted at BC after the clock tree and before the repair, its hold misses
+were:
+
+========================  =====  ==========
+kind                      count  worst (ps)
+========================  =====  ==========
+input to register         1,417  -176.98
+input to macro            31     -41.01
+register to register      2,401  -28.02
+register to macro         28     -7.43
+all                       3,877  -176.98
+========================  =====  ==========
+
+There were two causes:
+
+* The port delays counted from the ideal clock edge. An input with a minimum
+  delay of 25 ps then arrives long before the clock reaches the capturing
+  register through the tree (155 ps at BC on the worst path), and every input
+  path was padded by that much. The delays now count from the clock at a
+  register of the unit.
+* The clock uncertainty of 50 ps applied to hold as well. Register-to-register
+  paths through a single fast cell missed by up to 28 ps at BC, as many with
+  the tree held to 20 ps of skew as without. Hold now keeps 10 ps.
+
+The tree was not at fault. It has up to 170 ps of skew on units with macros,
+because it clocks the macros early, which costs setup but not hold. A tree
+held to 20 ps of skew clocked the macros later than the registers and gave
+nine register-to-macro misses of up to 5 ps, so the flow keeps the default
+tree.
+
+With both changes the port control unit had no hold miss at BC before the
+repair. The buffers that remain pad the ends that meet hold by less than the
+5 ps margin, or miss at WC, and at most 1.9 % of a run's cells are hold
+buffers (0.6 % in the whole build). Only the AES pipeline and the whole
+build had misses at BC before the repair.
+
+============  ========================  =====  ==========
+run           kind                      count  worst (ps)
+============  ========================  =====  ==========
+aes_pipe      input to register         97     -4.76
+whole         input to register         25     -13.53
+whole         register to macro         17     -5.15
+============  ========================  =====  ==========
+
+Results
+~~~~~~~
+
+Slack is after extraction of the routed layout, in ps, the worst at each
+corner. Total negative slack is 0 in every run, and every net is routed.
+Wall time is that of the flow alone, with 4 threads on a shared machine.
+
+==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
+run         cells    macros  setup WC  hold WC  setup BC  hold BC  DRC   hold  core area    wall
+                                                                         bufs  (um^2)       (s)
+==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
+intake      3,313    0       175.25    4.30     839.72    7.47     0     63    1,016.8      68
+port_ctrl   44,017   11      196.05    23.80    835.85    13.27    0     909   29,785.2     165
+cb_gen      17,041   0       263.20    42.69    1,056.71  15.73    0     45    5,884.0      82
+ks_sched    12,020   0       451.18    21.29    963.70    10.91    0     66    3,442.3      72
+aes_pipe    47,167   0       338.00    19.28    1,109.29  10.49    0     531   16,062.5     127
+combine     34,711   2       658.93    29.86    1,079.27  16.76    0     8     13,068.6     154
+err_stats   22,899   0       233.43    26.22    866.94    16.55    0     30    9,249.4      111
+regs        5,556    0       227.37    15.50    729.78    11.55    0     34    1,737.9      61
+whole       351,297  26      160.48    40.19    699.31    13.72    3     2174  155,862.3    911
+==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
+
+The statistics unit holds the 49 clock gates of the layout build, which the
+flow and the equivalence check take with no setting of their own. Every unit
+meets every criterion. The port control and register rows come from runs on
+the RTL with key store protection. The other units did not change after
+their runs.
+
+The whole build misses by the router markers above. Its row comes from a run
+before key store protection, with an earlier RTL of the statistics unit
+(328,454 cells in synthesis). On the RTL with the clock gates but without
+key store protection, with the 5 um halo, it left 3 markers of the same kind
+at a context RAM of port 0, with setup slack 200.72 ps at WC, hold slack
+5.48 ps at BC and 1,805 hold buffers in 349,843 cells. On the RTL of this
+release (371,887 cells in synthesis, met with 87 ps by the synthesis
+estimate) with the 2 um halo it left 6 markers, 2 of them shorts, at the pin
+edges of two register files of port 0 (a context RAM and a high-water RAM),
+so the flow refused extraction and the run has no signed-off slack and no
+routed netlist. Before the hold repair that run had 139 hold misses at BC,
+127 of them register to macro, the worst -19.75 ps.
+
+Equivalence of the routed netlists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The equivalence check proved every routed unit equal to its RTL, the macros
+compared at their pins (11 in port control, 2 in combine), each in under a
+minute. It proved the routed netlist of the whole build without key store
+protection (the run with the 5 um halo) equal to its RTL, with the 26 macros
+compared at their pins, in about 2.5 minutes. The run on the RTL of this
+release left no routed netlist to prove.
+
+The reference of the layout build holds one constant x, which the reference
+writer reports as ``x Const in lve_top_layout``, and the job then takes every
+x of the reference as a don't-care. We traced it. The constant is the
+default input of 16 two-way selects, each of which the reference writer makes
+from an ``if``/``else if`` with no ``else``:
+
+* ``count_q`` of ``lve_fifo`` in the four queues of the port merges and the
+  eight FIFOs of the CB generators (``count_q + 1`` on a push without a pop,
+  ``count_q - 1`` on a pop without a push);
+* ``pending_q`` of each of the four port-directions in ``lve_ks_sched``, in
+  the same form.
+
+The output of each select passes a second multiplexer, whose select is the OR
+of the first one's two conditions and which keeps the register's value when
+neither holds. The x is therefore never chosen, and treating it as a
+don't-care is sound. Of the units, only port control, CB generator and
+keystream scheduler hold such a select. The others are proved with x left
+free.
 
 Synthesis warnings
 ------------------
