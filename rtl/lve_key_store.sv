@@ -81,13 +81,15 @@ module lve_key_store #(
   logic poison_apply;
   logic corrected;
   logic superseded;
+  logic load_supersedes;
 
   assign read_row = row_of(bcast_i, onu_i, read_slot_i);
   assign load_row = row_of(bcast_i, onu_i, load_slot_i);
 
-  // A load in this cycle needs no term here, because its bits are set a cycle
-  // later and then override the poisoning of an older read.
+  // A load in this cycle needs no term for the poisoning, because its bits are
+  // set a cycle later and then override it. It still stops a repair request.
   assign superseded = decide_q.superseded || zeroize_i || sweep_i;
+  assign load_supersedes = load_i && load_row == decide_q.row;
   assign poison = decide_q.valid && state_q == ECC_UNCORRECTABLE && decide_q.slot_valid
       && !decide_q.dead;
   assign poison_apply = poison && !superseded;
@@ -369,7 +371,7 @@ module lve_key_store #(
   assign scrub_done_o     = decide_q.valid && decide_q.src == ECC_SRC_SCRUB;
   assign done_row_o       = decide_q.row;
   assign corrected_o      = corrected;
-  assign repair_request_o = corrected && !superseded;
+  assign repair_request_o = corrected && !superseded && !load_supersedes;
 
   // EVENTS
   always_ff @(posedge clk_i or negedge rst_ni) begin
