@@ -535,12 +535,12 @@ Timing
 
 ``make synth`` synthesizes the default build at the ASAP7 slow corner (RVT,
 SS) against ``syn/lve.sdc``. The last run, on this release's RTL, gave
-1,294,731 cells, 325,924 of them registers, and 104 macros (8
+1,296,013 cells, 325,924 of them registers, and 104 macros (8
 ``fakeram_256x128``, 32 ``fakeram_256x64``, 48 ``fakeregfile_128x64`` and 16
 ``fakeregfile_64x64``, as before key store protection), and met the 1.876 ns
-clock with 79 ps to spare by the synthesis tool's estimate of the layout.
-Its latest path runs from a head pointer of the keystream scheduler into its
-queue state. The layout build's timing after the router is under "Layout"
+clock with 92 ps to spare by the synthesis tool's estimate of the layout.
+Its latest path runs from the select stage of a port control pipeline into
+the read register of the key store's check RAM. The layout build's timing after the router is under "Layout"
 below.
 
 Two runs on the way there missed the clock. With key store protection the
@@ -576,7 +576,7 @@ default build            before         1,155,064  287,777    92 ps
 default build            after          1,158,774  286,025    77 ps
 default build            release 1.0    1,171,724  286,025    65 ps
 default build            clock gates    1,135,240  285,778    105 ps
-default build            this release   1,294,731  325,924    79 ps
+default build            this release   1,296,013  325,924    92 ps
 ``lve_err_stats`` alone  before         84,305     21,819     62 ps
 ``lve_err_stats`` alone  after          99,109     20,075     99 ps
 ``lve_err_stats`` alone  clock gates    81,856     19,708     55 ps
@@ -768,7 +768,7 @@ Wall time is that of the flow alone, with 4 threads on a shared machine.
 run         cells    macros  setup WC  hold WC  setup BC  hold BC  DRC   hold  core area    wall
                                                                          bufs  (um^2)       (s)
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
-intake      3,313    0       175.25    4.30     839.72    7.47     0     63    1,016.8      68
+intake      3,278    0       225.33    4.88     860.27    7.39     0     22    1,006.5      89
 port_ctrl   44,017   11      196.05    23.80    835.85    13.27    0     909   29,785.2     165
 cb_gen      17,041   0       263.20    42.69    1,056.71  15.73    0     45    5,884.0      82
 ks_sched    12,020   0       451.18    21.29    963.70    10.91    0     66    3,442.3      72
@@ -781,9 +781,14 @@ whole       351,297  26      160.48    40.19    699.31    13.72    3     2174  1
 
 The statistics unit holds the 49 clock gates of the layout build, which the
 flow and the equivalence check take with no setting of their own. Every unit
-meets every criterion. The port control and register rows come from runs on
-the RTL with key store protection. The other units did not change after
-their runs.
+meets every criterion in the runs of the table. The intake, port control
+and register rows come from runs on the RTL with key store protection, the
+port control row from the RTL before the last change to the key store (its
+load bits set from the write registers), and the other units did not change
+after their runs. On this release's RTL the port control unit left 3 markers
+(1 short) of the same kind as the whole build's, at the pin edge of a
+context RAM, so that run has no signed-off figures, and ``make pnr`` fails on
+it.
 
 The whole build misses by the router markers above. Its row comes from a run
 before key store protection, with an earlier RTL of the statistics unit

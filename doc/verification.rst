@@ -287,14 +287,15 @@ Netlists
 --------
 
 We check the netlists of the layout build outside CI, after synthesis and
-after the router. ``make pnr`` ends with the equivalence check of the routed
-netlist against the RTL, and ``make eq-layout`` reruns it on a netlist that
-is already there. The whole design is proved at once, with its 26 macros
-compared at their pins. The proof starts from a reset of two cycles and does
-not look for glitches on the clock and reset nets, whose netlist form must be
-plain buffers and the reset synchronizer. Where the reference holds an x,
-the recipe takes it as a don't-care. The reference of this release holds one
-constant x in the top level, which we have not traced.
+after the router. ``make pnr`` and ``make pnr-whole`` end each run with the
+equivalence check of the routed netlist against the RTL, and ``make
+eq-layout`` reruns it on a netlist that is already there. A netlist is
+proved whole, with its macros compared at their pins. The proof starts from
+a reset of two cycles and does not look for glitches on the clock and reset
+nets, whose netlist form must be plain buffers and the reset synchronizer.
+Where the reference holds an x, the recipe takes it as a don't-care. The
+reference of the layout build holds one constant x, the unreachable default
+of 16 two-way selects (doc/microarchitecture.rst, Layout).
 
 ``make gate`` runs two simulations of a netlist from X, with the kit's cell
 models and no delays (``GATE_NETLIST`` selects the routed netlist):
@@ -308,15 +309,21 @@ models and no delays (``GATE_NETLIST`` selects the routed netlist):
   release, STATUS to show ready and ID to read its value. Run without reset
   (``+RESET_CYCLES=0``) it fails on every output, so the check can fail.
 
-The last runs, on the netlists of this release:
+The last runs:
 
-============  ===========================  ===========================
-check         synthesized netlist          routed netlist
-============  ===========================  ===========================
-equivalence   not run                      proved in about 3 minutes
-random test   pass, 63,748 checks, 21 s    pass, 63,748 checks, 23 s
-reset check   pass, 8,350 checks           pass, 8,350 checks
-============  ===========================  ===========================
+============  ================================  =================================
+check         synthesized netlist, this         routed netlist, before key store
+              release                           protection
+============  ================================  =================================
+equivalence   not run                           proved in about 2.5 minutes
+random test   pass, 63,761 checks, 21 s         pass, 63,748 checks
+reset check   pass, 8,350 checks                pass, 8,350 checks
+============  ================================  =================================
+
+The whole-build layout of this release stopped at extraction (router DRC
+violations), so it left no routed netlist, and so did the port control
+unit's run. The routed netlists of the other unit runs were each proved equal
+to their RTL.
 
 Before the output TLAST of the combine unit was reset, the reset check failed
 on both netlists and on the RTL, with ``m_ds_tlast_o`` and ``m_us_tlast_o``

@@ -1,6 +1,6 @@
 # Louver-ENC
 
-Release 1.0 (the VERSION register reads 0x00010000).
+Release 1.1 (the VERSION register reads 0x00010100).
 
 Louver-ENC is an AES-128 counter-mode encryption engine for the line card of
 a 10 Gb/s symmetric PON OLT. It encrypts every fragment payload of up to eight
@@ -40,7 +40,17 @@ under one key. Downstream fails closed.
   scheduling.
 - Per-class error policy: downstream drops every faulty fragment, upstream
   flags or drops by a policy bit. Per-class fragment and byte counters of 48
-  bits, sticky interrupts, known-answer self-test and RAM clearing out of reset.
+  bits on gated clocks, sticky interrupts, known-answer self-test and RAM
+  clearing out of reset.
+- Key store protection: every stored key is two (72,64) SECDED codewords
+  with the row number folded into the check bits, so one flipped bit per half
+  is corrected, two are detected and a read of the wrong row is refused. An
+  uncorrectable key never encrypts or decrypts: the fragment is a key error
+  and the slot is poisoned until it is reloaded. A scrubber per port reads
+  all 258 key rows at a programmable interval and repairs corrected rows in
+  free merge cycles, without changing the 48-cycle latency. Corrected and
+  uncorrectable counts, the last error, scrub passes, two interrupts and
+  error injection on a key load are in the registers.
 - One configuration struct (`lve_pkg::lve_cfg_t`) sizes every unit. The
   default build has 8 ports and 4 pipelines, the layout build 2 and 2, the
   smoke build 1 and 1.
@@ -70,8 +80,10 @@ The tools that run each step, with their versions, are listed in
 | `make model` | the Murphi models in `dv/murphi` (outside CI) |
 | `make load`, `make recovery` | the one-million-cycle load run and the 10,000-fault campaign, in Verilator on the default build (outside CI) |
 | `make synth` | the default build synthesized and timed at the slow corner (outside CI) |
-| `make pnr` | the layout build through synthesis, the router, the layout check and the equivalence check of the routed netlist (outside CI) |
+| `make pnr` | every unit of the layout build through synthesis, the router, the equivalence check of the routed netlist and the layout check (outside CI); `PNR_UNITS=...` picks units |
+| `make pnr-whole` | the same for the whole layout build (outside CI) |
 | `make eq-layout`, `make gate` | the equivalence check of an existing layout netlist, and its gate-level runs from X (outside CI) |
+| `make ecc_long` | the key store flip test for twelve rounds at two more seeds, in Verilator on the default build (outside CI) |
 
 A clean clone with an empty HOME passed `.ci/run` in 13 minutes 48 seconds on
 8 cores.
@@ -84,49 +96,47 @@ smoke: 1 and 1).
 
 | figure | target | measured | make target, build |
 | --- | --- | --- | --- |
-| Latency, unbackpressured beats | 48 cycles, no variation | 48 min, 48 max over 24,236 beats; 48 over all 3,162,049 beats of the load run | `make test-top-latency TB_TOOL=verilator` and `make load`, default, Verilator |
-| Load: 16 port-directions at line rate, 16-byte fragments, 1,000,000 cycles | no US stall, no deadline miss | 100.0 % of line rate offered on all 16; 0 deadline misses; no US drop; 1,555,477 blocks issued for 1,555,477 needed, every one recorded for the reuse rule and none used twice | `make load`, default, Verilator, seed 1 |
+| Latency, unbackpressured beats | 48 cycles, no variation | 48 min, 48 max over 34,739 beats; 48 over all 3,169,090 beats of the load run; both with the scrubber at its shortest interval and repairs forced by single flips | `make test-top-latency TB_TOOL=verilator` and `make load`, default, Verilator |
+| Load: 16 port-directions at line rate, 16-byte fragments, 1,000,000 cycles | no US stall, no deadline miss | 100.0 % of line rate offered on all 16; 0 deadline misses; no US drop; 1,558,979 blocks issued for 1,558,979 needed, every one recorded for the reuse rule and none used twice; scrubber at interval 1 with 540 to 859 corrected reads a port from forced flips | `make load`, default, Verilator, seed 1 |
 | Pipeline occupancy under that load | reported | 39.1 % on each of the 4 pipelines | `make load`, default, Verilator |
-| Recovery after 10,000 injected input faults | at least 99 % of ports correct at the next fragment | 17,816 of 17,816 probes correct (100 %) | `make recovery`, default, Verilator, seed 7 |
+| Recovery after 10,000 injected input faults | at least 99 % of ports correct at the next fragment | 17,792 of 17,792 probes correct (100 %) | `make recovery`, default, Verilator, seed 7 |
 | DS throughput, one port, long encrypted fragments | one beat a cycle | one beat a cycle, TREADY never low | `make test-top-throughput`, default, simulator |
-| Clock, slow corner (ASAP7 RVT, SS), synthesis | 533 MHz (1.876 ns) | met with 65 ps to spare by the synthesis estimate of the layout; 1,171,724 cells, 286,025 registers | `make synth`, default |
-| Layout at 533 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | not met: 1,234 router DRC violations (190 shorts) at the pin edges of the register-file macros, so the flow refused parasitic extraction and no slack is signed off; the global-route estimate met setup by 23 ps (doc/microarchitecture.rst, Layout) | `make pnr`, layout |
-| Equivalence of the routed netlist | proved | proved equal to its RTL, the whole design with its 26 macros compared at their pins, in about 3 minutes | `make pnr` and `make eq-layout`, layout |
-| Gate level, from X | one top-level test passes; control outputs known after reset | routed and synthesized netlists: the random test of `test-top-layout` passes (63,748 checks), and every control output is known after reset (8,350 checks) | `make gate`, layout |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover bin | lines 99.6 % (1,653 of 1,660), branches 94.8 % (7,319 of 7,724); 88 of 88 cover bins hit, 7 more marked unreachable with a reason | `make coverage`, unit tests and smoke and layout in Verilator |
-| Mutants | every one killed, at most two waived | 29 of 30 killed, 1 waived as equivalent | `make mutants` |
-| Formal proofs | pass | 5 of 5 proved (ordering, credits, reuse-freedom, grants, fail-closed combine) | `make formal` |
+| Scrub pass at full load | within the specification's bound, 258 (max(N, 7) + 80) cycles | every port's passes within the bound at intervals 16 and 1 | `make test-top-ecc_scrub_rate`, layout, simulator |
+| Clock, slow corner (ASAP7 RVT, SS), synthesis | 533 MHz (1.876 ns) | met with 92 ps to spare by the synthesis estimate of the layout; 1,296,013 cells, 325,924 registers, 104 macros (as in release 1.0) | `make synth`, default |
+| Layout at 533 MHz per unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | not met on this release's RTL: 7 of 8 units meet every criterion (worst setup slack 225.33 ps at WC, worst hold slack 4.88 ps at WC, hold buffers at most 2.1 % of a unit's cells), and port control left 3 router DRC violations (1 short) at a register file's pin edge; port control met every criterion on the RTL before the last key store change (setup 196.05 ps, hold 13.27 ps at BC) (doc/microarchitecture.rst, Layout) | `make pnr`, layout, per unit |
+| Layout at 533 MHz, whole build | reported | not met: this release's RTL left 6 router DRC violations (2 shorts) at the pin edges of two register files, so the flow refused extraction and there is no signed-off slack; the best run, before key store protection, left 3, with setup slack 160.48 ps at WC, hold slack 13.72 ps at BC and 2,174 hold buffers in 351,297 cells | `make pnr-whole`, layout |
+| Equivalence of the routed netlists | proved | every unit run that reached a routed netlist proved equal to its RTL, each in under a minute (port control on the RTL before its last key store change); the whole build before key store protection in about 2.5 minutes; this release's whole-build and port control runs stopped at extraction and left no routed netlist | `make pnr`, `make pnr-whole`, layout |
+| Gate level, from X | one top-level test passes; control outputs known after reset | synthesized netlist of this release: the random test of `test-top-layout` passes (63,761 checks) and every control output is known after reset (8,350 checks); this release has no routed netlist of the whole build, and the routed netlist before key store protection passed both (63,748 and 8,350 checks) | `make gate`, layout |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover bin | lines 98.7 % (1,962 of 1,987), branches 93.5 % (7,885 of 8,433); 149 of 149 cover bins hit, 9 more marked unreachable with a reason; 23 of 23 cover properties of the RTL hit | `make coverage`, unit tests and smoke and layout in Verilator |
+| Mutants | every one killed, at most two waived | MUTANT_ROW | `make mutants` |
+| Formal proofs | pass | 6 of 6 proved (ordering, credits, reuse-freedom, grants, fail-closed combine, the key store code over every key, row pair and flip pair) | `make formal` |
 | Murphi models | no error within 5 minutes | 5 runs, no error, the longest 3.3 minutes (5.7 million states) | `make model` |
 
-The second opinion of the simulator agrees: `make load TB_TOOL=sim` gave
-0 deadline misses and 39.1 % occupancy, and `make recovery TB_TOOL=sim`
-17,795 of 17,795 probes. The Murphi figures come from the models as they
-stand, which this release did not change, and were not rerun for it.
+The Murphi figures come from the models as they stand, which this release
+did not change, and were not rerun for it. The second opinion of the
+simulator was not rerun for this release.
 
 ## Known issues
 
 Each line is a miss, a part not yet built or a weakness we know of.
 
-- `make pnr` fails on the layout build. Two attempts at closure and the
-  release run all left router DRC violations at the pin edges of the
-  `fakeregfile_128x64` macros (best 734 with one short, on an earlier RTL;
-  the release 1,234 with 190 shorts), so the flow refused parasitic
-  extraction and no run has signed-off slack at either corner. The 533 MHz
-  clock therefore rests on the synthesis and global-route estimates. The
-  next steps are a keep-out on the pin side of the register files and a
-  registered write mask per macro.
-- The equivalence proof takes every x of the reference as a don't-care,
-  because the reference writer reports a constant x in the top level that
-  we have not traced. A deliberate test fault (one output buffer of the
-  routed netlist made an inverter) was found, but only after 15 minutes,
-  against 3 minutes for the proof.
-- The statistics counters are written only when an event touches them, but
-  synthesis runs without clock gates and the library's flops have no enable,
-  so every enable became a hold multiplexer. `lve_err_stats` alone grew from
-  84,305 to 99,109 cells (`make synth SYNTH_TOP=lve_err_stats`). Synthesis
-  of the unit with clock gating allowed gave 81,161 cells with 1,158 clock
-  gates, but the design has no clock-gate wrapper yet and the flow does not
-  insert gates.
+- `make pnr-whole` fails on the whole layout build. This release's RTL left
+  6 router DRC violations (2 shorts) where the router comes down through a
+  via inside a register file, between its supply strips, to reach a pin, so
+  the flow refused extraction and there is no signed-off slack or routed
+  netlist of the whole build. Two attempts at closure (halos of 2 and 5 um,
+  after the macro track alignment) left 3 at best. The next step is an
+  obstruction over the strip between the register files' pins and their own
+  M4 obstruction (doc/microarchitecture.rst, Layout). `make pnr` fails on
+  the port control unit for the same reason (3 violations on this release's
+  RTL, none on the RTL before its last key store change), and passes on the
+  other seven units.
+- The equivalence proof of a netlist takes every x of the reference as a
+  don't-care when the reference writer reports one. In the layout build the
+  only x is the unreachable default of 16 two-way selects, so the proof is
+  sound there (doc/microarchitecture.rst, Layout), but a new x in the RTL
+  would be taken the same way without a trace. A deliberate test fault was
+  found in 15 minutes, against 3 minutes for the proof.
 - On DS, after the sink has held TREADY low, the delay line drains one entry
   a cycle, including entries of dropped fragments, so the output can run a
   few cycles behind until a gap in the input. The specification states this
@@ -147,6 +157,25 @@ Each line is a miss, a part not yet built or a weakness we know of.
 - The CB generator has no unit testbench of its own and is tested at the top.
 - Frame counts must stay below 2^48 - 1, where the reuse guard's carry would
   wrap.
+- The check stage and the repair's two empty merge cycles take block 0's
+  slack from 8 cycles to 4, and the worst merge wait of a DS op from 2 cycles
+  to 5 (doc/microarchitecture.rst, key store protection). The load and
+  latency runs meet every deadline at the scrubber's shortest interval with
+  forced repairs, but with half the margin of release 1.0.
+- A scrub read or repair can wait up to 75 cycles for a merge cycle when
+  software issues commands to one port at the bus's full rate with both
+  lanes at their contract rate, so the specification states 80 cycles where
+  the plan had 64. The unit test measured at most 13.
+- The 16 check bits of each key row sit in flops beside the key macro, as
+  planned, which adds about 4,100 registers per port (about 145,000 cells in
+  the default build).
+- Mutant m35 (the zeroize response select in `lve_port_ctrl`) survives and is
+  waived as equivalent by argument, with an assertion that checks the
+  argument in every run. No eqy or mcy proof was run for it.
+- The Murphi models do not include the scrubber, repairs or poisoning. The
+  repair's read-check-write pass and its merge rules were checked by the
+  port control unit test and, during design, by a search of merge schedules
+  whose script is not kept in the repository, not by a model.
 
 ## Repository
 
@@ -158,5 +187,5 @@ Each line is a miss, a part not yet built or a weakness we know of.
 | `dv/gate/` | the reset check of a netlist and the kit's cell models it reads |
 | `dv/formal/`, `dv/murphi/`, `dv/mutants/` | proofs, protocol models and the mutant table |
 | `doc/` | specification and notes |
-| `syn/` | constraints, the layout build, its flow settings, hooks and layout check |
+| `syn/` | constraints, the layout build and its unit tops, the flow settings, hooks and layout check |
 | `tools/` | the tool include and notes |
