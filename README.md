@@ -108,7 +108,7 @@ smoke: 1 and 1).
 | Equivalence of the routed netlists | proved | every unit run that reached a routed netlist proved equal to its RTL, each in under a minute (port control on the RTL before its last key store change); the whole build before key store protection in about 2.5 minutes; this release's whole-build and port control runs stopped at extraction and left no routed netlist | `make pnr`, `make pnr-whole`, layout |
 | Gate level, from X | one top-level test passes; control outputs known after reset | synthesized netlist of this release: the random test of `test-top-layout` passes (63,761 checks) and every control output is known after reset (8,350 checks); this release has no routed netlist of the whole build, and the routed netlist before key store protection passed both (63,748 and 8,350 checks) | `make gate`, layout |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover bin | lines 98.7 % (1,962 of 1,987), branches 93.5 % (7,885 of 8,433); 149 of 149 cover bins hit, 9 more marked unreachable with a reason; 23 of 23 cover properties of the RTL hit | `make coverage`, unit tests and smoke and layout in Verilator |
-| Mutants | every one killed, at most two waived | MUTANT_ROW | `make mutants` |
+| Mutants | every one killed, at most two waived | 36 of 38 killed, 2 waived as equivalent (one proved by eqy, one by argument with an assertion) | `make mutants` |
 | Formal proofs | pass | 6 of 6 proved (ordering, credits, reuse-freedom, grants, fail-closed combine, the key store code over every key, row pair and flip pair) | `make formal` |
 | Murphi models | no error within 5 minutes | 5 runs, no error, the longest 3.3 minutes (5.7 million states) | `make model` |
 
