@@ -243,10 +243,10 @@ minutes each and run side by side. In the simulator the load and recovery
 runs took 126 s and 190 s, and we keep them there as a second opinion
 (``TB_TOOL=sim``).
 
-``.ci/run`` on a clean clone with an empty HOME took 878 s with NPROC=3 on
-the same machine. Inside it the smoke and layout coverage builds took 92 s
-and 146 s, side by side with the unit-test builds. The last run, with NPROC
-left at the core count (8) and a layout run beside it, took 828 s.
+``.ci/run`` on a clean clone with an empty HOME took 2,238 s with NPROC left
+at the core count (8), while a load run, a layout run and a synthesis run
+shared the machine for its first 20 minutes. The release before key store
+protection took 828 s.
 
 Unit tests
 ----------

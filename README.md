@@ -85,8 +85,9 @@ The tools that run each step, with their versions, are listed in
 | `make eq-layout`, `make gate` | the equivalence check of an existing layout netlist, and its gate-level runs from X (outside CI) |
 | `make ecc_long` | the key store flip test for twelve rounds at two more seeds, in Verilator on the default build (outside CI) |
 
-A clean clone with an empty HOME passed `.ci/run` in 13 minutes 48 seconds on
-8 cores.
+A clean clone with an empty HOME passed `.ci/run` in 37 minutes 18 seconds on
+8 cores, while a load run, a layout run and a synthesis run shared the
+machine for its first 20 minutes (`test`: 100 passed, 0 failed).
 
 ## Measured results
 
@@ -99,15 +100,15 @@ smoke: 1 and 1).
 | Latency, unbackpressured beats | 48 cycles, no variation | 48 min, 48 max over 34,739 beats; 48 over all 3,169,090 beats of the load run; both with the scrubber at its shortest interval and repairs forced by single flips | `make test-top-latency TB_TOOL=verilator` and `make load`, default, Verilator |
 | Load: 16 port-directions at line rate, 16-byte fragments, 1,000,000 cycles | no US stall, no deadline miss | 100.0 % of line rate offered on all 16; 0 deadline misses; no US drop; 1,558,979 blocks issued for 1,558,979 needed, every one recorded for the reuse rule and none used twice; scrubber at interval 1 with 540 to 859 corrected reads a port from forced flips | `make load`, default, Verilator, seed 1 |
 | Pipeline occupancy under that load | reported | 39.1 % on each of the 4 pipelines | `make load`, default, Verilator |
-| Recovery after 10,000 injected input faults | at least 99 % of ports correct at the next fragment | 17,792 of 17,792 probes correct (100 %) | `make recovery`, default, Verilator, seed 7 |
+| Recovery after 10,000 injected input faults | at least 99 % of ports correct at the next fragment | 17,792 of 17,792 probes correct (100 %), on the RTL before the statistics clock gates and the last intake and key store timing changes | `make recovery`, default, Verilator, seed 7 |
 | DS throughput, one port, long encrypted fragments | one beat a cycle | one beat a cycle, TREADY never low | `make test-top-throughput`, default, simulator |
-| Scrub pass at full load | within the specification's bound, 258 (max(N, 7) + 80) cycles | every port's passes within the bound at intervals 16 and 1 | `make test-top-ecc_scrub_rate`, layout, simulator |
+| Scrub pass at full load | within the specification's bound, 258 (max(N, 7) + 80) cycles | every port's passes within the bound at intervals 16 and 1, with all 16 port-directions at line rate; port 0 took 4,208 cycles at N = 16 (bound 24,768) and 1,872 at N = 1 (bound 22,446) | `make test-top-ecc_scrub_rate`, default, simulator |
 | Clock, slow corner (ASAP7 RVT, SS), synthesis | 533 MHz (1.876 ns) | met with 92 ps to spare by the synthesis estimate of the layout; 1,296,013 cells, 325,924 registers, 104 macros (as in release 1.0) | `make synth`, default |
 | Layout at 533 MHz per unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | not met on this release's RTL: 7 of 8 units meet every criterion (worst setup slack 225.33 ps at WC, worst hold slack 4.88 ps at WC, hold buffers at most 2.1 % of a unit's cells), and port control left 3 router DRC violations (1 short) at a register file's pin edge; port control met every criterion on the RTL before the last key store change (setup 196.05 ps, hold 13.27 ps at BC) (doc/microarchitecture.rst, Layout) | `make pnr`, layout, per unit |
 | Layout at 533 MHz, whole build | reported | not met: this release's RTL left 6 router DRC violations (2 shorts) at the pin edges of two register files, so the flow refused extraction and there is no signed-off slack; the best run, before key store protection, left 3, with setup slack 160.48 ps at WC, hold slack 13.72 ps at BC and 2,174 hold buffers in 351,297 cells | `make pnr-whole`, layout |
 | Equivalence of the routed netlists | proved | every unit run that reached a routed netlist proved equal to its RTL, each in under a minute (port control on the RTL before its last key store change); the whole build before key store protection in about 2.5 minutes; this release's whole-build and port control runs stopped at extraction and left no routed netlist | `make pnr`, `make pnr-whole`, layout |
 | Gate level, from X | one top-level test passes; control outputs known after reset | synthesized netlist of this release: the random test of `test-top-layout` passes (63,761 checks) and every control output is known after reset (8,350 checks); this release has no routed netlist of the whole build, and the routed netlist before key store protection passed both (63,748 and 8,350 checks) | `make gate`, layout |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover bin | lines 98.7 % (1,962 of 1,987), branches 93.5 % (7,885 of 8,433); 149 of 149 cover bins hit, 9 more marked unreachable with a reason; 23 of 23 cover properties of the RTL hit | `make coverage`, unit tests and smoke and layout in Verilator |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover bin | lines 99.3 % (1,962 of 1,976), branches 94.1 % (7,866 of 8,363); 149 of 149 cover bins hit, 9 more marked unreachable with a reason; 23 of 23 cover properties of the RTL hit | `make coverage`, unit tests and smoke and layout in Verilator |
 | Mutants | every one killed, at most two waived | 36 of 38 killed, 2 waived as equivalent (one proved by eqy, one by argument with an assertion) | `make mutants` |
 | Formal proofs | pass | 6 of 6 proved (ordering, credits, reuse-freedom, grants, fail-closed combine, the key store code over every key, row pair and flip pair) | `make formal` |
 | Murphi models | no error within 5 minutes | 5 runs, no error, the longest 3.3 minutes (5.7 million states) | `make model` |
