@@ -12,6 +12,7 @@
 #define LVE_CONFIG_PORTS_MASK         0x0000000Fu
 #define LVE_CONFIG_PIPELINES_SHIFT    4u
 #define LVE_CONFIG_PIPELINES_MASK     0x000000F0u
+#define LVE_CONFIG_ROLE_ONU           (1u << 8)
 
 /* STATUS */
 #define LVE_STATUS                    0x00Cu
@@ -31,9 +32,9 @@
 #define LVE_GRACE_MASK                0x000000FFu
 #define LVE_GRACE_RESET               1u
 
-#define LVE_US_POLICY                 0x01Cu
-#define LVE_US_POLICY_MASK            0x000000FEu
-#define LVE_US_POLICY_DROP(cls)       (1u << (cls))
+#define LVE_RX_POLICY                 0x01Cu
+#define LVE_RX_POLICY_MASK            0x000000FEu
+#define LVE_RX_POLICY_DROP(cls)       (1u << (cls))
 
 /* INTERRUPTS */
 #define LVE_IRQ_STATUS                0x020u

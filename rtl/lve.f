@@ -26,3 +26,4 @@ lve_reuse_guard.sv
 lve_selftest.sv
 lve_switch_sched.sv
 lve_top.sv
+lve_top_onu.sv

@@ -21,8 +21,8 @@ module lve_cb_gen #(
 
   import lve_pkg::*;
 
-  localparam int unsigned RING_DEPTH = (DIR == DIR_DS) ? CFG.ds_ring_depth : CFG.us_ring_depth;
-  localparam int unsigned DECISIONS = (DIR == DIR_DS) ? CFG.ds_decisions : CFG.us_decisions;
+  localparam int unsigned RING_DEPTH = cfg_ring_depth(CFG, DIR);
+  localparam int unsigned DECISIONS = cfg_decisions(CFG, DIR);
   localparam logic [RING_W-1:0] LAST_SLOT = RING_W'(RING_DEPTH - 1);
 
   // Only the fields that build a request are queued.

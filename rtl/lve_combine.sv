@@ -34,9 +34,9 @@ module lve_combine #(
   import lve_pkg::*;
 
   localparam bit DOWNSTREAM = (DIR == DIR_DS);
-  localparam int unsigned FIFO_DEPTH = DOWNSTREAM ? CFG.ds_fifo_depth : CFG.us_fifo_depth;
-  localparam int unsigned RING_DEPTH = DOWNSTREAM ? CFG.ds_ring_depth : CFG.us_ring_depth;
-  localparam int unsigned RECORDS = DOWNSTREAM ? CFG.ds_records : CFG.us_records;
+  localparam int unsigned FIFO_DEPTH = cfg_fifo_depth(CFG, DIR);
+  localparam int unsigned RING_DEPTH = cfg_ring_depth(CFG, DIR);
+  localparam int unsigned RECORDS = cfg_records(CFG, DIR);
   localparam int unsigned FIFO_PTR_W = $clog2(FIFO_DEPTH);
   localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned RING_PTR_W = $clog2(RING_DEPTH);

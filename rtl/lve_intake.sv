@@ -34,11 +34,11 @@ module lve_intake
 );
 
   localparam bit US = (DIR == DIR_US);
-  localparam int unsigned FIFO_DEPTH = US ? CFG.us_fifo_depth : CFG.ds_fifo_depth;
+  localparam int unsigned FIFO_DEPTH = cfg_fifo_depth(CFG, DIR);
   localparam int unsigned FIFO_RESERVE = US ? 1 : 0;
-  localparam int unsigned RECORDS = US ? CFG.us_records : CFG.ds_records;
-  localparam int unsigned DECISIONS = US ? CFG.us_decisions : CFG.ds_decisions;
-  localparam int unsigned RING_DEPTH = US ? CFG.us_ring_depth : CFG.ds_ring_depth;
+  localparam int unsigned RECORDS = cfg_records(CFG, DIR);
+  localparam int unsigned DECISIONS = cfg_decisions(CFG, DIR);
+  localparam int unsigned RING_DEPTH = cfg_ring_depth(CFG, DIR);
   localparam int unsigned INDEX_W = BLOCKS_W + 1;
   localparam int unsigned LANE_W = $clog2(KEEP_W);
   localparam logic [REC_W-1:0] LAST_RECORD = REC_W'(RECORDS - 1);

@@ -34,7 +34,7 @@ module lve_ks_sched #(
   localparam int unsigned RANK_W = $clog2(NPD + 1);
   localparam int unsigned PIPE_W = (PIPES > 1) ? $clog2(PIPES) : 1;
   localparam int unsigned PORT_W = (CFG.ports > 1) ? $clog2(CFG.ports) : 1;
-  localparam int unsigned BACKLOG_W = $clog2(CFG.ds_backlog + 2 * CFG.ports + 1);
+  localparam int unsigned BACKLOG_W = $clog2(CFG.tx_backlog + 2 * CFG.ports + 1);
   localparam int unsigned TALLY_W = $clog2(NPD + 1);
 
   // REQUEST QUEUES
@@ -216,7 +216,7 @@ module lve_ks_sched #(
       backlog_q    <= backlog_next;
       // Ticks reach us one cycle after their beats are admitted, so the room
       // kept covers two cycles of admissions on every port.
-      backlog_ok_o <= (32'(backlog_next) + 2 * CFG.ports) <= CFG.ds_backlog;
+      backlog_ok_o <= (32'(backlog_next) + 2 * CFG.ports) <= CFG.tx_backlog;
     end
   end
 
@@ -255,7 +255,7 @@ module lve_ks_sched #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(hold_i) |-> pipe_valid_o == '0);
 
   backlog_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(backlog_q) <= CFG.ds_backlog);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(backlog_q) <= CFG.tx_backlog);
 
   backlog_underflow_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(backlog_q) + 32'($countones(

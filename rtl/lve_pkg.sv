@@ -2,42 +2,50 @@
 package lve_pkg;
 
   // CONFIGURATION
+  // The OLT transmits DS and receives US, the ONU the other way round.
+  typedef enum logic {
+    ROLE_OLT = 1'b0,
+    ROLE_ONU = 1'b1
+  } lve_role_e;
+
   typedef struct packed {
+    lve_role_e   role;
     int unsigned ports;           // PON ports, each with DS and US
     int unsigned pipelines;       // AES-128 pipelines
     int unsigned onus;            // unicast key pairs per port
     int unsigned cls_rows;        // rows per classifier way
     int unsigned stash;           // classifier stash entries per port
     int unsigned latency;         // input beat to output beat
-    int unsigned ds_fifo_depth;   // beats per DS delay FIFO
-    int unsigned us_fifo_depth;   // beats per US delay FIFO
-    int unsigned ds_ring_depth;   // keystream blocks per DS ring
-    int unsigned us_ring_depth;   // keystream blocks per US ring
-    int unsigned ds_records;      // live DS fragments per port
-    int unsigned us_records;      // live US fragments per port
-    int unsigned ds_decisions;    // DS decisions held by a CB generator
-    int unsigned us_decisions;    // US decisions held by a CB generator
+    int unsigned tx_fifo_depth;   // beats per transmit delay FIFO
+    int unsigned rx_fifo_depth;   // beats per receive delay FIFO
+    int unsigned tx_ring_depth;   // keystream blocks per transmit ring
+    int unsigned rx_ring_depth;   // keystream blocks per receive ring
+    int unsigned tx_records;      // live transmit fragments per port
+    int unsigned rx_records;      // live receive fragments per port
+    int unsigned tx_decisions;    // transmit decisions held by a CB generator
+    int unsigned rx_decisions;    // receive decisions held by a CB generator
     int unsigned op_queue_depth;  // per lane in front of the merge
-    int unsigned ds_backlog;      // DS blocks admitted and not yet granted, all ports
+    int unsigned tx_backlog;      // transmit blocks admitted and not yet granted, all ports
   } lve_cfg_t;
 
   localparam lve_cfg_t LVE_CFG_DEFAULT = '{
+      role: ROLE_OLT,
       ports: 8,
       pipelines: 4,
       onus: 128,
       cls_rows: 256,
       stash: 8,
       latency: 48,
-      ds_fifo_depth: 64,
-      us_fifo_depth: 24,
-      ds_ring_depth: 32,
-      us_ring_depth: 16,
-      ds_records: 64,
-      us_records: 16,
-      ds_decisions: 16,
-      us_decisions: 16,
+      tx_fifo_depth: 64,
+      rx_fifo_depth: 24,
+      tx_ring_depth: 32,
+      rx_ring_depth: 16,
+      tx_records: 64,
+      rx_records: 16,
+      tx_decisions: 16,
+      rx_decisions: 16,
       op_queue_depth: 4,
-      ds_backlog: 48
+      tx_backlog: 48
   };
 
   // Builds of another size keep every other field of the default.
@@ -47,8 +55,16 @@ package lve_pkg;
     cfg_sized.pipelines = pipelines;
   endfunction
 
+  function automatic lve_cfg_t cfg_onu();
+    cfg_onu = cfg_sized(1, 1);
+    cfg_onu.role = ROLE_ONU;
+    cfg_onu.onus = 1;
+    cfg_onu.cls_rows = 16;
+  endfunction
+
   localparam lve_cfg_t LVE_CFG_LAYOUT = cfg_sized(2, 2);
   localparam lve_cfg_t LVE_CFG_SMOKE = cfg_sized(1, 1);
+  localparam lve_cfg_t LVE_CFG_ONU = cfg_onu();
 
   // FIXED WIDTHS
   // Struct fields are sized for the largest build; a configuration only
@@ -92,6 +108,9 @@ package lve_pkg;
   localparam int unsigned KS_DEADLINE_OFFSET = 23;
 
   // DIRECTIONS AND PORT-DIRECTIONS
+  // A direction is named by the line (DS, US). Framing, bursts and the
+  // counter block follow the line direction, everything else follows whether
+  // the build transmits or receives on it.
   typedef enum logic {
     DIR_DS = 1'b0,
     DIR_US = 1'b1
@@ -99,6 +118,37 @@ package lve_pkg;
 
   // pd = 2 * port + dir
   typedef logic [PD_W-1:0] lve_pd_t;
+
+  function automatic logic dir_is_tx(lve_role_e role, lve_dir_e dir);
+    return (role == ROLE_OLT) ? (dir == DIR_DS) : (dir == DIR_US);
+  endfunction
+
+  function automatic lve_dir_e tx_dir(lve_role_e role);
+    return (role == ROLE_OLT) ? DIR_DS : DIR_US;
+  endfunction
+
+  function automatic lve_dir_e rx_dir(lve_role_e role);
+    return (role == ROLE_OLT) ? DIR_US : DIR_DS;
+  endfunction
+
+  // Sizes of one direction's storage. Each reads two fields of the struct.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned cfg_fifo_depth(lve_cfg_t cfg, lve_dir_e dir);
+    return dir_is_tx(cfg.role, dir) ? cfg.tx_fifo_depth : cfg.rx_fifo_depth;
+  endfunction
+
+  function automatic int unsigned cfg_ring_depth(lve_cfg_t cfg, lve_dir_e dir);
+    return dir_is_tx(cfg.role, dir) ? cfg.tx_ring_depth : cfg.rx_ring_depth;
+  endfunction
+
+  function automatic int unsigned cfg_records(lve_cfg_t cfg, lve_dir_e dir);
+    return dir_is_tx(cfg.role, dir) ? cfg.tx_records : cfg.rx_records;
+  endfunction
+
+  function automatic int unsigned cfg_decisions(lve_cfg_t cfg, lve_dir_e dir);
+    return dir_is_tx(cfg.role, dir) ? cfg.tx_decisions : cfg.rx_decisions;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ERROR CLASSES
   typedef enum logic [3:0] {

@@ -19,11 +19,13 @@ module lve_top
     output logic [CFG.ports-1:0]              m_ds_tlast_o,
     output logic [CFG.ports-1:0][TUSER_W-1:0] m_ds_tuser_o,
     input  logic [CFG.ports-1:0]              s_us_tvalid_i,
+    output logic [CFG.ports-1:0]              s_us_tready_o,
     input  logic [CFG.ports-1:0][ DATA_W-1:0] s_us_tdata_i,
     input  logic [CFG.ports-1:0][ KEEP_W-1:0] s_us_tkeep_i,
     input  logic [CFG.ports-1:0]              s_us_tlast_i,
     input  logic [CFG.ports-1:0][TUSER_W-1:0] s_us_tuser_i,
     output logic [CFG.ports-1:0]              m_us_tvalid_o,
+    input  logic [CFG.ports-1:0]              m_us_tready_i,
     output logic [CFG.ports-1:0][ DATA_W-1:0] m_us_tdata_o,
     output logic [CFG.ports-1:0][ KEEP_W-1:0] m_us_tkeep_o,
     output logic [CFG.ports-1:0]              m_us_tlast_o,
@@ -152,9 +154,11 @@ module lve_top
     assign in_tuser[US]        = s_us_tuser_i[port];
 
     assign s_ds_tready_o[port] = in_tready[DS];
+    assign s_us_tready_o[port] = in_tready[US];
 
-    assign out_tready[DS]      = m_ds_tready_i[port];
-    assign out_tready[US]      = 1'b1;
+    // The receive output is never stalled, so its TREADY input is not used.
+    assign out_tready[DS]      = dir_is_tx(CFG.role, DIR_DS) ? m_ds_tready_i[port] : 1'b1;
+    assign out_tready[US]      = dir_is_tx(CFG.role, DIR_US) ? m_us_tready_i[port] : 1'b1;
     assign m_ds_tvalid_o[port] = out_tvalid[DS];
     assign m_ds_tdata_o[port]  = out_tdata[DS];
     assign m_ds_tkeep_o[port]  = out_tkeep[DS];

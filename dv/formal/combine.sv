@@ -21,8 +21,8 @@ module lve_combine_formal_check
 );
 
   localparam bit DOWNSTREAM = (DIR == DIR_DS);
-  localparam int unsigned RING_DEPTH = DOWNSTREAM ? CFG.ds_ring_depth : CFG.us_ring_depth;
-  localparam int unsigned FIFO_DEPTH = DOWNSTREAM ? CFG.ds_fifo_depth : CFG.us_fifo_depth;
+  localparam int unsigned RING_DEPTH = cfg_ring_depth(CFG, DIR);
+  localparam int unsigned FIFO_DEPTH = cfg_fifo_depth(CFG, DIR);
   localparam int unsigned RING_PTR_W = $clog2(RING_DEPTH);
   localparam int unsigned CREDIT_W = $clog2(FIFO_DEPTH + 1);
 
@@ -185,22 +185,23 @@ module lve_combine_formal
   // Smallest sizes the unit takes: two FIFO entries, ring slots and records,
   // and a latency that leaves a release delay of two cycles.
   localparam lve_cfg_t CFG = '{
+      role: ROLE_OLT,
       ports: 1,
       pipelines: 1,
       onus: 2,
       cls_rows: 256,
       stash: 8,
       latency: 6,
-      ds_fifo_depth: 2,
-      us_fifo_depth: 2,
-      ds_ring_depth: 2,
-      us_ring_depth: 2,
-      ds_records: 2,
-      us_records: 2,
-      ds_decisions: 2,
-      us_decisions: 2,
+      tx_fifo_depth: 2,
+      rx_fifo_depth: 2,
+      tx_ring_depth: 2,
+      rx_ring_depth: 2,
+      tx_records: 2,
+      rx_records: 2,
+      tx_decisions: 2,
+      rx_decisions: 2,
       op_queue_depth: 2,
-      ds_backlog: 24
+      tx_backlog: 24
   };
 
   // RESET

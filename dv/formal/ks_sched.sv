@@ -24,22 +24,23 @@ module lve_ks_sched_formal_check
 );
 
   localparam lve_cfg_t CFG = '{
+      role: ROLE_OLT,
       ports: PORTS,
       pipelines: PIPES,
       onus: 2,
       cls_rows: 256,
       stash: 8,
       latency: 48,
-      ds_fifo_depth: 64,
-      us_fifo_depth: 24,
-      ds_ring_depth: 32,
-      us_ring_depth: 16,
-      ds_records: 64,
-      us_records: 16,
-      ds_decisions: 16,
-      us_decisions: 16,
+      tx_fifo_depth: 64,
+      rx_fifo_depth: 24,
+      tx_ring_depth: 32,
+      rx_ring_depth: 16,
+      tx_records: 64,
+      rx_records: 16,
+      tx_decisions: 16,
+      rx_decisions: 16,
       op_queue_depth: 4,
-      ds_backlog: 24
+      tx_backlog: 24
   };
 
   // Narrow keys and counter blocks keep the state small.

@@ -14,9 +14,9 @@ module lve_combine_check #(
 
   localparam lve_cfg_t CFG = LVE_CFG_DEFAULT;
   localparam bit DOWNSTREAM = (DIR == DIR_DS);
-  localparam int FIFO_DEPTH = DOWNSTREAM ? CFG.ds_fifo_depth : CFG.us_fifo_depth;
-  localparam int RING_DEPTH = DOWNSTREAM ? CFG.ds_ring_depth : CFG.us_ring_depth;
-  localparam int RECORDS = DOWNSTREAM ? CFG.ds_records : CFG.us_records;
+  localparam int FIFO_DEPTH = cfg_fifo_depth(CFG, DIR);
+  localparam int RING_DEPTH = cfg_ring_depth(CFG, DIR);
+  localparam int RECORDS = cfg_records(CFG, DIR);
   localparam int INSIDE = CFG.latency - INTAKE_BEAT_DELAY;
   // Last write cycle, after a beat's write, that its block is promised to
   // reach; one cycle later is not promised, two later is a miss.

@@ -13,10 +13,10 @@ module tb_lve_intake_env
 
   localparam lve_cfg_t CFG = LVE_CFG_DEFAULT;
   localparam bit US = (DIR == DIR_US);
-  localparam int FIFO_DEPTH = US ? CFG.us_fifo_depth : CFG.ds_fifo_depth;
-  localparam int RECORDS = US ? CFG.us_records : CFG.ds_records;
-  localparam int DECISIONS = US ? CFG.us_decisions : CFG.ds_decisions;
-  localparam int RING_DEPTH = US ? CFG.us_ring_depth : CFG.ds_ring_depth;
+  localparam int FIFO_DEPTH = cfg_fifo_depth(CFG, DIR);
+  localparam int RECORDS = cfg_records(CFG, DIR);
+  localparam int DECISIONS = cfg_decisions(CFG, DIR);
+  localparam int RING_DEPTH = cfg_ring_depth(CFG, DIR);
   localparam int OP_DEPTH = CFG.op_queue_depth;
   localparam int BEAT_DELAY = INTAKE_BEAT_DELAY;
   localparam string NAME = US ? "US" : "DS";

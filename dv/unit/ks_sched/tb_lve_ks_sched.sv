@@ -241,8 +241,8 @@ module tb_lve_ks_sched;
   // BACKLOG CHECK
   // The flag must be exact: room for every port to admit once more.
   task automatic check_backlog();
-    bit expected = (backlog + 2 * PORTS) <= int'(CFG.ds_backlog);
-    if (backlog < 0 || backlog > int'(CFG.ds_backlog)) fail($sformatf("backlog %0d", backlog));
+    bit expected = (backlog + 2 * PORTS) <= int'(CFG.tx_backlog);
+    if (backlog < 0 || backlog > int'(CFG.tx_backlog)) fail($sformatf("backlog %0d", backlog));
     if (backlog_ok !== expected)
       fail($sformatf("backlog_ok %b with backlog %0d", backlog_ok, backlog));
     else pass();
