@@ -9,8 +9,9 @@ on either side own the header check code, the frame timing and the burst map.
 They hand the engine each fragment with its descriptor, and frame and burst
 marks with the frame count and byte offsets.
 
-Every beat leaves exactly 48 cycles after it entered, unless the DS sink holds
-it. The engine classifies each fragment by port ID, selects its key slot,
+The same RTL also builds the ONU side of the link, with one port and one key
+context (see roles below). Every beat leaves exactly 48 cycles after it
+entered, unless the transmit sink holds it. The engine classifies each fragment by port ID, selects its key slot,
 builds every counter block itself, computes the keystream on shared AES
 pipelines and XORs it onto the payload. This document states what is seen at
 the ports and registers. It is the reference for the testbench and its model.
@@ -21,21 +22,54 @@ Configuration and builds
 ------------------------
 
 The top level ``lve_top`` takes one parameter ``CFG`` of type
-``lve_pkg::lve_cfg_t``. Three builds are shipped.
+``lve_pkg::lve_cfg_t``. Four builds are shipped.
 
-=============  =====  =========  =====================================
-build          ports  pipelines  use
-=============  =====  =========  =====================================
-default        8      4          the product
-layout         2      2          place and route
-smoke          1      1          elaboration and a smoke test
-=============  =====  =========  =====================================
+=============  ====  =====  =========  ====  ===============  ================================
+build          role  ports  pipelines  ONUs  classifier rows  use
+=============  ====  =====  =========  ====  ===============  ================================
+default        OLT   8      4          128   256              the OLT product
+layout         OLT   2      2          128   256              place and route
+smoke          OLT   1      1          128   256              elaboration and a smoke test
+onu            ONU   1      1          1     16               the ONU product (``lve_top_onu``)
+=============  ====  =====  =========  ====  ===============  ================================
 
-Every other field keeps its default in all builds: 128 ONUs per port, 256
-classifier rows per way, 8 stash entries, a latency of 48 cycles, DS and US
-delay FIFOs of 64 and 24 beats, keystream rings of 32 and 16 blocks, 64 and 16
-fragment records, 16 decisions per CB generator, 4-entry op queues and a DS
-backlog of 48 blocks.
+Every other field keeps its default in all builds: 8 stash entries, a
+latency of 48 cycles, transmit and receive delay FIFOs of 64 and 24 beats,
+keystream rings of 32 and 16 blocks, 64 and 16 fragment records, 16 decisions
+per CB generator, 4-entry op queues and a transmit backlog of 48 blocks.
+
+Roles
+~~~~~
+
+Each direction of a port either transmits or receives, and that depends on
+the build's role.
+
+====  ==================  =================
+role  transmit direction  receive direction
+====  ==================  =================
+OLT   DS                  US
+ONU   US                  DS
+====  ==================  =================
+
+* Transmit: the engine picks the key slot and reports the key index it used.
+  The input has TREADY and is paced by the engine's credits, the output
+  honours TREADY, and every faulty fragment is dropped or cut, so transmit
+  fails closed. Transmit may backpressure.
+* Receive: the descriptor's key index names the slot. The input is paced by
+  the line and is never stalled, a beat with no room breaks the contract, and
+  a faulty fragment is flagged or dropped by the RX_POLICY bit of its class.
+* Framing follows the line direction in both roles. DS carries frame marks
+  only, and US carries frame and burst marks, with the burst checks. So the
+  ONU's transmit direction is burst-framed and its receive direction is not.
+* The counter block's direction bit is the line direction in both roles, so
+  an ONU's transmit keystream equals its OLT's receive keystream for the same
+  key, frame and block.
+* The broadcast context is used on DS only, in both roles.
+
+A fragment provisioned as encrypted never leaves a transmit output in clear
+or under a retired key. Where this document names a direction by its role,
+the rule holds for both builds; where it says DS or US, it means the line
+direction.
 
 Ports
 -----
@@ -48,25 +82,27 @@ signal              dir   width        meaning
 ==================  ====  ===========  =========================================
 clk_i               in    1            engine clock, 533 MHz
 rst_ni              in    1            asynchronous reset, active low
-s_ds_tvalid_i       in    P            DS input, from the fragment builder
-s_ds_tready_o       out   P
+s_ds_tvalid_i       in    P            DS input (OLT: from the fragment builder,
+s_ds_tready_o       out   P            ONU: from header delineation)
 s_ds_tdata_i        in    P x 64
 s_ds_tkeep_i        in    P x 8
 s_ds_tlast_i        in    P
 s_ds_tuser_i        in    P x 64
-m_ds_tvalid_o       out   P            DS output, to the header encoder
-m_ds_tready_i       in    P
+m_ds_tvalid_o       out   P            DS output (OLT: to the header encoder,
+m_ds_tready_i       in    P            ONU: to reassembly)
 m_ds_tdata_o        out   P x 64
 m_ds_tkeep_o        out   P x 8
 m_ds_tlast_o        out   P
 m_ds_tuser_o        out   P x 64
-s_us_tvalid_i       in    P            US input, from header delineation
-s_us_tdata_i        in    P x 64       (no TREADY)
+s_us_tvalid_i       in    P            US input (OLT: from header delineation,
+s_us_tready_o       out   P            ONU: from the fragment builder)
+s_us_tdata_i        in    P x 64
 s_us_tkeep_i        in    P x 8
 s_us_tlast_i        in    P
 s_us_tuser_i        in    P x 64
-m_us_tvalid_o       out   P            US output, to reassembly
-m_us_tdata_o        out   P x 64       (no TREADY)
+m_us_tvalid_o       out   P            US output (OLT: to reassembly, ONU: to the
+m_us_tready_i       in    P            burst-mode transmitter)
+m_us_tdata_o        out   P x 64
 m_us_tkeep_o        out   P x 8
 m_us_tlast_o        out   P
 m_us_tuser_o        out   P x 64
@@ -82,6 +118,11 @@ pready_o            out   1
 pslverr_o           out   1
 irq_o               out   1            level interrupt, active high
 ==================  ====  ===========  =========================================
+
+Every stream has TREADY in every build. On a receive direction the input's
+TREADY is low only while the engine is in reset, and the sender need not look
+at it. The output's TREADY input of a receive direction is not used and must
+be tied high.
 
 Streams
 -------
@@ -107,7 +148,7 @@ bits      field      meaning
 29:16     length     payload bytes, 1 to 16,383
 47:30     offset     byte offset of the first payload byte in the frame, a multiple of 8
 48        last_frag  last fragment of its frame-level packet, passed through
-50:49     key_index  US in: the header's key index. Out: the index used (0 clear, 1 slot A, 2 slot B, 3 reserved)
+50:49     key_index  receive in: the header's key index. Out: the index used (0 clear, 1 slot A, 2 slot B, 3 reserved)
 51        hdr_err    the framer found a header error
 55:52     fcnt_low   low four bits of the frame count the framer placed the fragment in
 59:56     err_class  output only, last beat: error class
@@ -115,14 +156,14 @@ bits      field      meaning
 63:61     reserved   zero
 ========  =========  ==============================================================
 
-DS input ignores key_index. err, err_class and the reserved bits must be zero
+Transmit input ignores key_index. err, err_class and the reserved bits must be zero
 on input and are ignored.
 
 Marks
 ~~~~~
 
-A frame mark starts a frame and a burst mark (US only) opens a burst within
-the current frame.
+A frame mark starts a frame and a burst mark (US only, in both roles) opens a
+burst within the current frame.
 
 =====  ===========  ==========================================
 bits   frame mark   burst mark
@@ -144,7 +185,7 @@ The output carries the same packets, in order, at the same latency, except
 that dropped fragments never appear.
 
 * Every beat of an output fragment carries the descriptor in TUSER[55:0], with
-  key_index replaced by the index used. A flagged US fragment uses no key and
+  key_index replaced by the index used. A flagged receive fragment uses no key and
   keeps the key_index it arrived with. TUSER[60:56] is zero except on the last
   beat, where err and err_class report the fragment's class.
 * TKEEP is the input TKEEP of the beat. Output TDATA bytes outside TKEEP are zero.
@@ -158,21 +199,24 @@ Rate contract and backpressure
 
 * Each input starts at most one packet every two cycles (the header word that
   precedes every fragment on the line).
-* US is paced by the line: at most one beat per 8-byte line word (3.41 cycles
-  at 10 Gb/s), and a fragment header takes one word slot with no beat. US
-  inputs and outputs have no TREADY and are never stalled.
-* DS inputs take up to one beat per cycle. s_ds_tready_o is high only while
-  the port's delay FIFO, fragment records, op queue, decision queue,
-  keystream ring and the engine's DS backlog all have room. Because DS credits
-  are taken when a beat is accepted, every admitted DS block meets its
-  deadline.
-* A DS output beat waits past its release cycle only while m_ds_tready_i is low.
-* A US beat that finds no room in its port's delay FIFO, record pool or ring
-  breaks the contract. If it is the first beat of a fragment, the fragment is
-  dropped (class contract). Otherwise the fragment is cut there with a null
-  terminator (class contract) and its remaining beats are dropped.
-* A US mark that finds no room, or arrives before the engine is ready, is
-  discarded. Marks are never counted.
+* A receive input is paced by the line: at most one beat per 8-byte line word
+  (3.41 cycles at 10 Gb/s), and a fragment header takes one word slot with no
+  beat. Receive is never stalled.
+* A transmit input takes up to one beat per cycle. Its TREADY is high only
+  while the port's transmit delay FIFO, fragment records, op queue, decision
+  queue, keystream ring and the engine's transmit backlog all have room.
+  Every packet start takes an op-queue entry, marks included, because the
+  ONU's transmit lane carries burst marks and can start a packet every two
+  cycles. Because transmit credits are taken when a beat is accepted, every
+  admitted transmit block meets its deadline.
+* A transmit output beat waits past its release cycle only while its TREADY
+  input is low.
+* A receive beat that finds no room in its port's delay FIFO, record pool or
+  ring breaks the contract. If it is the first beat of a fragment, the
+  fragment is dropped (class contract). Otherwise the fragment is cut there
+  with a null terminator (class contract) and its remaining beats are dropped.
+* A receive mark that finds no room, or arrives before the engine is ready,
+  is discarded. Marks are never counted.
 
 Frames and bursts
 -----------------
@@ -203,7 +247,8 @@ of ``cur``. Frame-error fragments touch neither switch state nor high-water
 marks. Each direction's confirmed count can go down after a restart. Frame counts
 must not reach 2^48 - 1, where the reuse guard's carry would wrap.
 
-On US, a burst mark opens a burst window ``[offset, offset + length)``. The
+The framer sends a frame mark on both directions in every frame, with or
+without a burst. On US, in both roles, a burst mark opens a burst window ``[offset, offset + length)``. The
 burst is bad when no frame is open, when it starts before the end of the
 previous good burst window of the same frame, or when it ends past the frame
 length. A bad burst closes the open burst and leaves the end of the previous
@@ -214,6 +259,13 @@ another ONU than the burst's owner or to the broadcast context. A burst that
 ends early with no fault, followed by another ONU's burst, is normal. A burst
 of length zero follows the same rules, so it can be good, and every fragment
 sent into it is a burst error.
+
+On the ONU's transmit direction the bursts are the ONU's own grants, which
+the framer marks with owner 0. A fragment outside a good burst window, in a
+truncated burst or in a burst of another owner is a burst error and is
+dropped, never sent in clear. Several bursts may lie in one frame, and a burst
+after an idle gap starts at full rate: its first beat leaves 48 cycles after
+it entered when the sink is ready.
 
 Fragment checks
 ---------------
@@ -264,11 +316,11 @@ Every fragment has exactly one outcome (passed, dropped, cut or flagged)
 under one class.
 
 ==============  ======================================  ==============================================
-class           DS                                      US
+class           transmit                                receive
 ==============  ======================================  ==============================================
 none            passed, encrypted or clear              passed, decrypted or clear
 header to       dropped                                 flagged and passed unchanged, or dropped, by
-reuse (1 to 7)                                          the US policy bit of the class
+reuse (1 to 7)                                          the RX_POLICY bit of the class
 length (8)      cut at the faulty beat                  cut at the faulty beat
 contract (9)    not used                                dropped or cut, see the rate contract
 deadline (10)   cut                                     cut
@@ -287,20 +339,24 @@ init (11)       not used                                dropped
   null beat appears at a packet start. Only the bytes not sent are counted as
   dropped.
 * A cut keeps the class of a fragment that already has one from its
-  decision (for example a flagged US fragment cut for the contract).
+  decision (for example a flagged receive fragment cut for the contract).
 * A beat never leaves in clear when its fragment was to be encrypted or
   decrypted.
+* A transmit request is never discarded. A receive block that would come
+  after its beat has left is discarded and its beat is cut as above.
 
 Classification
 --------------
 
-Each port has a classifier of 4 ways of 256 rows with two entries a row, and
-an 8-entry stash. An entry holds a port ID, an ONU index (0 to 127), a
+Each port has a classifier of 4 ways of 256 rows (16 in the ONU build) with
+two entries a row, and an 8-entry stash. An entry holds a port ID, an ONU
+index (0 to 127, only 0 in the ONU build), a
 broadcast bit, an encrypt bit and a valid bit. A lookup matches at most one
 entry, because an insert refuses a port ID that is already present.
 
 Way ``w`` hashes a port ID with an H3 function: the row is the XOR, over every
-bit ``i`` set in the port ID, of the constant ``Q[w][i]``.
+bit ``i`` set in the port ID, of the constant ``Q[w][i]``. The ONU build takes
+the low four bits of the same hash.
 
 ===  ============================================================================
 way  Q[w][0] to Q[w][15], hexadecimal
@@ -318,23 +374,33 @@ entry, and with none it fails (result full). Delete clears an entry and modify
 rewrites its ONU, broadcast and encrypt fields in place. Every update is a
 single row write, so a lookup sees either the old or the new entry.
 
-A DS fragment whose entry has encrypt clear passes in clear with key_index 0.
-Otherwise DS uses the ONU's DS active slot (the broadcast context's for a
-broadcast entry). US uses the slot named by key_index, for a clear or an
-encrypted port ID alike, except that key_index 0 is clear and allowed only for
-a port ID whose encrypt bit is clear.
+A transmit fragment whose entry has encrypt clear passes in clear with
+key_index 0. Otherwise transmit uses the context's transmit active slot (the
+broadcast context's for a broadcast entry, which exists on DS only). Receive
+uses the slot named by key_index, for a clear or an encrypted port ID alike,
+except that key_index 0 is clear and allowed only for a port ID whose encrypt
+bit is clear. On the ONU's receive direction a broadcast port ID uses the
+broadcast context's slot named by key_index.
+
+The ONU's receive direction sees every DS fragment of the PON. A fragment
+whose port ID is not in its classifier is a port-ID error, flagged or dropped
+by the RX_POLICY bit of that class and counted there, which is the ONU's
+normal filtering. Software of an ONU sets the policy bit and the interrupt
+enable of that class to suit.
 
 Keys, switching and reuse
 -------------------------
 
 Each port holds 258 key slots: slots A and B of each of its 128 ONUs, and two
-broadcast slots, which form one more context that behaves like an ONU. Keys
+broadcast slots, which form one more context that behaves like an ONU. The
+ONU build holds four: slots A and B of its own context (ONU 0) and the two
+broadcast slots. Keys
 are write-only. Each slot has a valid bit and a fresh bit, both set by a key
 load. Software must load distinct keys into distinct slots, across ports,
 because the counter block carries no port or ONU field.
 
 Each context holds, per direction, its active slot, and one switch record:
-the target slot, the switch frame ``F``, the end of the US grace window
+the target slot, the switch frame ``F``, the end of the receive grace window
 ``E = F + grace`` (grace is the GRACE register at the announcement), and one
 taken bit per direction. Out of reset and after zeroize, both active slots are
 A and there is no switch record.
@@ -343,18 +409,24 @@ A direction takes a switch at the first fragment of the context in that
 direction whose frame is confirmed, whose count is at least ``F``, and which
 passes checks 1 to 6 of the check table (so a key or reuse error still
 takes). Taking sets the direction's active slot to
-the target and the taken bit. When DS takes, the old DS slot loses its fresh
-bit. Before a command on a context is judged, the engine also takes the
+the target and the taken bit. When the transmit direction takes, its old
+slot loses its fresh bit. Before a command on a context is judged, the engine also takes the
 switch in each direction whose confirmed frame count has reached ``F``, even
 without a fragment. Activation stays done when frame counts later go down.
 
 Key selection:
 
-* DS uses the DS active slot. It is a key error when that slot is not valid.
-* US accepts key_index 1 or 2 when the named slot is valid and is either the
-  US active slot or the other slot inside the grace window, that is when the
-  US switch is taken and ``F <= f <= E`` for the fragment's frame count ``f``.
-  Key index 3, an invalid slot or any other slot is a key error.
+* Transmit uses the transmit active slot. It is a key error when that slot is
+  not valid.
+* Receive accepts key_index 1 or 2 when the named slot is valid and is either
+  the receive active slot or the other slot inside the grace window, that is
+  when the receive switch is taken and ``F <= f <= E`` for the fragment's
+  frame count ``f``. Key index 3, an invalid slot or any other slot is a key
+  error.
+* The broadcast context is used on DS only. Its US half of a switch is taken
+  when the US confirmed frame count reaches ``F`` before a command is judged,
+  which needs US frame marks in every frame, so broadcast keys can be rotated
+  again and again.
 
 The reuse guard keeps, per slot and direction, a high-water mark ``(hf, hi)``
 with a valid bit that a key load clears. A fragment with ``n = ceil(length /
@@ -399,8 +471,8 @@ uncorrectable  two flipped bits in at least one half
 A fragment reads its key row when it has passed the checks before key
 selection and names a valid slot that it may use. A fragment whose key read
 is clean or corrected is handled as before, with the corrected key. Its output is the same as without the flip. A fragment
-whose key read is uncorrectable never uses the key. It is a key error whatever the reuse guard finds, so DS
-drops it and US flags or drops it by the key class's policy bit, and the slot
+whose key read is uncorrectable never uses the key. It is a key error whatever the reuse guard finds, so
+transmit drops it and receive flags or drops it by the key class's policy bit, and the slot
 is poisoned.
 
 A poisoned slot has its valid and fresh bits cleared, so fragments and
@@ -415,7 +487,8 @@ Scrubbing and repair
 ~~~~~~~~~~~~~~~~~~~~
 
 Each port has a scrubber that reads its 258 rows in turn, from row 0 to row
-257, and counts a pass when it has read row 257. A scrub read becomes due
+257, and counts a pass when it has read row 257. In the ONU build it reads
+rows 0, 1, 256 and 257, and the bounds below hold with 4 in place of 258. A scrub read becomes due
 ``N`` cycles after the previous one entered the port's merge, where ``N`` is
 ECC_CTRL.interval (0 acts as 1), and not before the previous scrub read has
 been checked, 7 cycles after it entered. A due scrub read enters at the first merge
@@ -496,7 +569,7 @@ Counter blocks and keystream
 =======  =============================================
 bits     field
 =======  =============================================
-127      direction, 0 for DS, 1 for US
+127      line direction, 0 for DS, 1 for US, in both roles
 126:72   zero
 71:24    frame count
 23:0     block index
@@ -511,17 +584,17 @@ to 7 on lanes 0 to 7 and beat ``2k + 1`` bytes 8 to 15.
 Latency
 -------
 
-A beat accepted at cycle ``t`` (TVALID and, on DS, TREADY) is presented at
+A beat accepted at cycle ``t`` (TVALID and, on transmit, TREADY) is presented at
 the output in cycle ``t + 48``. A null terminator leaves in the cycle of the
 beat it replaces.
 
-On DS the output path is the port's delay line followed by two registers, a
+On transmit the output path is the port's delay line followed by two registers, a
 read stage and the output register. Every accepted beat and mark takes one
 entry of the delay line, except beats that the intake drops (after a length
 fault or for the contract), and each entry is due in cycle ``t + 46``. In each
 cycle, in this order:
 
-* the beat in the output register leaves if m_ds_tready_i is high;
+* the beat in the output register leaves if the output's TREADY is high;
 * the entry in the read stage moves into the output register if it is a beat
   to be sent and the output register is empty or its beat is leaving, and
   an entry of a dropped fragment is removed from the read stage at once;
@@ -549,13 +622,14 @@ offset  name             type  fields
 ======  ===============  ====  =======================================================================
 0x000   ID               RO    0x4C564530
 0x004   VERSION          RO    0x00010100
-0x008   CONFIG           RO    [3:0] ports, [7:4] pipelines
+0x008   CONFIG           RO    [3:0] ports, [7:4] pipelines, [8] role (0 OLT, 1 ONU)
 0x00C   STATUS           RO    [0] ready, [1] self-test done, [2] self-test failed, [3] command busy,
                                [4] a zeroize sweep is running
 0x010   FRAME_LEN_DS     RW    [18:0] DS frame length in bytes, reset 262144
 0x014   FRAME_LEN_US     RW    [18:0] US frame length in bytes, reset 262144
-0x018   GRACE            RW    [7:0] US grace window in frames, reset 1
-0x01C   US_POLICY        RW    [7:1] per class 1 to 7: 1 drops, 0 flags and passes; other bits read 0
+0x018   GRACE            RW    [7:0] receive grace window in frames, reset 1
+0x01C   RX_POLICY        RW    [7:1] receive, per class 1 to 7: 1 drops, 0 flags and passes; other
+                               bits read 0
 0x020   IRQ_STATUS       W1C   [11:1] a fragment was counted in class 1 to 11, [12] self-test failed,
                                [13] command done, [14] a key read was corrected, [15] a key slot
                                was poisoned
@@ -591,11 +665,12 @@ offset  name             type  fields
 0x10C   SCRUB_PASSES(p)  RO    at 0x10C + 16p: completed scrub passes of port p, wrapping, reset 0
 ======  ===============  ====  =======================================================================
 
-A US_POLICY write applies to every fragment decided after it. A fragment is
+An RX_POLICY write applies to every fragment decided after it. A fragment is
 decided within 16 cycles of its first input beat, so one whose first beat
 arrives 16 or more cycles after the write's access phase takes the new
 setting, and one whose first beat arrived earlier may take either. Software
-that needs a clean boundary changes the policy while the US inputs are idle.
+that needs a clean boundary changes the policy while the receive inputs are
+idle.
 
 A KEY write without PPROT[0] set (privileged) and PPROT[1] clear (secure)
 ends with PSLVERR. The key registers clear when a key load completes. Pipeline
@@ -645,7 +720,9 @@ opcode  command     arguments
 7       zeroize     the port; done when its clearing sweep ends
 ======  ==========  ===========================================================
 
-A port above CONFIG.ports or an unknown opcode gives result bad argument.
+A port above CONFIG.ports or an unknown opcode gives result bad argument, and
+so does, in the ONU build, a command that names a unicast ONU other than 0.
+The broadcast context keeps its own address, the broadcast bit.
 
 ======  =============  =================================================================
 result  name           meaning
@@ -670,8 +747,8 @@ result  name           meaning
 A key load is judged in the order zeroizing, in use, pending, grace. An
 announcement is judged in the order zeroizing, past, half, grace, active,
 empty, stale. Both first take due switches as described under keys. The
-grace window counts as open when the US switch is taken and ``F <= fu <= E``
-for the US confirmed frame count ``fu``. A direction with no confirmed frame
+grace window counts as open when the receive switch is taken and
+``F <= fu <= E`` for the receive confirmed frame count ``fu``. A direction with no confirmed frame
 since reset sets no bound for past and keeps the window closed. A switch
 record that neither direction has taken is replaced by a new announcement. A
 key load sets valid and fresh and clears both high-water marks of the slot.
@@ -693,8 +770,8 @@ Order where requests meet
 * Frame marks, fragments and commands of one port are seen in one order. A
   command compares against the confirmed frame counts of the marks and
   fragments ordered before it.
-* DS and US of one port share the merge, but no outcome depends on their
-  relative order.
+* DS and US of one port share the merge, which ranks receive first, but no
+  outcome depends on their relative order.
 * Two commands never meet, because the next command is refused while one is
   busy.
 * A classifier lookup and an update of the same row: the lookup sees the old
@@ -720,7 +797,7 @@ Reset and initialization
 
 There is one clock domain, so a reset always resets the whole engine. While
 rst_ni is low, and for the two cycles its release takes through the reset
-synchronizer, s_ds_tready_o is low, US input beats are ignored, every output
+synchronizer, every input TREADY is low, receive input beats are ignored, every output
 TVALID is low and PREADY is low. Fragments in flight are lost and not counted.
 Counters, registers and interrupt state return to their reset values.
 
@@ -734,7 +811,7 @@ After reset the engine runs, together:
   sweep ends. The ECC registers take their reset values.
 
 Until both have finished and the test has passed, STATUS.ready is low,
-s_ds_tready_o stays low, a CMD write ends with PSLVERR, and US packets are
-dropped and counted under class init. Register reads and writes other than
+the transmit input's TREADY stays low, a CMD write ends with PSLVERR, and
+receive packets are dropped and counted under class init. Register reads and writes other than
 CMD work. A failed self-test keeps the engine in this state and sets
 IRQ_STATUS[12].
