@@ -10,6 +10,7 @@
 #define MAX_PORTS      8
 #define WAYS           4
 #define ROWS           256
+#define ONU_ROWS       16
 #define ROW_ENTRIES    2
 #define STASH          8
 #define ONUS           128
@@ -17,6 +18,7 @@
 #define BCAST_CONTEXT  ONUS
 #define FCNT_MASK      0xFFFFFFFFFFFFull
 #define HW_INDEX_LIMIT 32768u
+#define INSTANCES      2
 
 /* KEY STORE PROTECTION */
 #define ECC_ROWS       258
@@ -165,6 +167,8 @@ typedef struct {
 
 static port_t *ports_state;
 static int num_ports = 1;
+static int ports_built = 1;
+static int role;
 static int engine_ready;
 static uint32_t reg_frame_len[2];
 static uint32_t reg_grace;
@@ -183,6 +187,48 @@ static uint32_t irq_may;
 static uint32_t irq_epoch[2];
 static int ambiguities;
 static int alternative = -1;
+
+/* MODEL INSTANCES */
+typedef struct {
+  port_t *ports_state;
+  int num_ports;
+  int ports_built;
+  int role;
+  int engine_ready;
+  uint32_t reg_frame_len[2];
+  uint32_t reg_grace;
+  uint32_t reg_policy;
+  retired_t *retired;
+  size_t retired_count;
+  size_t retired_size;
+  uint64_t *used_blocks;
+  size_t used_size;
+  size_t used_count;
+  int violations;
+  uint32_t reg_ecc_ctrl;
+  uint32_t reg_ecc_inject;
+  uint32_t irq_must;
+  uint32_t irq_may;
+  uint32_t irq_epoch[2];
+  int ambiguities;
+  int alternative;
+} instance_t;
+
+static instance_t instances[INSTANCES];
+static int current_instance;
+
+/* ROLE */
+static int tx_dir(void) { return role ? (int)LVE_DIR_US : (int)LVE_DIR_DS; }
+
+static int rx_dir(void) { return role ? (int)LVE_DIR_DS : (int)LVE_DIR_US; }
+
+static int class_rows(void) { return role ? ONU_ROWS : ROWS; }
+
+/* The ONU build stores the rows of ONU 0 and the broadcast rows only. */
+static int row_present(int row) {
+  if (row < 0 || row >= ECC_ROWS) return 0;
+  return !role || row < 2 || row >= ECC_BCAST_ROW;
+}
 
 /* PRIMITIVES */
 int lve_model_aes(const uint32_t *key, const uint32_t *block, uint32_t *cipher);
@@ -465,7 +511,7 @@ static void irq_clear(uint32_t bits) {
 }
 
 void lve_model_key_flip(int port_index, int row, int bit) {
-  if (port_index < 0 || port_index >= num_ports) return;
+  if (port_index < 0 || port_index >= num_ports || !row_present(row)) return;
   port_t *port = &ports_state[port_index];
   slot_t *slot = row_slot(port, row);
   if (slot == NULL || bit < 0 || bit >= ECC_CODE_W) return;
@@ -483,7 +529,7 @@ void lve_model_key_flip(int port_index, int row, int bit) {
 int lve_model_key_row(int port_index, int row, int *flips0, int *flips1, int *valid,
                       int *poisoned) {
   *flips0 = *flips1 = *valid = *poisoned = 0;
-  if (port_index < 0 || port_index >= num_ports) return -1;
+  if (port_index < 0 || port_index >= num_ports || !row_present(row)) return -1;
   slot_t *slot = row_slot(&ports_state[port_index], row);
   if (slot == NULL) return -1;
   *flips0 = half_flips(slot, 0);
@@ -558,7 +604,7 @@ int lve_model_ecc_last_ok(int port_index, int word) {
   int halves = (int)((value & LVE_ECC_LAST_HALVES_MASK) >> LVE_ECC_LAST_HALVES_SHIFT);
   int uncorrectable = (value & LVE_ECC_LAST_UNCORRECTABLE) != 0;
   int source = (int)((value & LVE_ECC_LAST_SOURCE_MASK) >> LVE_ECC_LAST_SOURCE_SHIFT);
-  if (row >= ECC_ROWS || source >= ECC_SOURCES) return 0;
+  if (!row_present(row) || source >= ECC_SOURCES) return 0;
   return (port->events[row][halves][uncorrectable] >> source) & 1;
 }
 
@@ -572,8 +618,88 @@ uint32_t lve_model_ecc_inject(void) { return reg_ecc_inject; }
 
 /* STATE */
 void lve_model_init(int ports) {
-  num_ports = ports < 1 ? 1 : (ports > MAX_PORTS ? MAX_PORTS : ports);
+  ports_built = ports < 1 ? 1 : (ports > MAX_PORTS ? MAX_PORTS : ports);
+  num_ports = role ? 1 : ports_built;
   lve_model_reset();
+}
+
+/* The role is a property of the build, so a reset keeps it. */
+void lve_model_set_role(int build_role) {
+  role = build_role != 0;
+  num_ports = role ? 1 : ports_built;
+}
+
+static void save_instance(instance_t *saved) {
+  saved->ports_state = ports_state;
+  saved->num_ports = num_ports;
+  saved->ports_built = ports_built;
+  saved->role = role;
+  saved->engine_ready = engine_ready;
+  memcpy(saved->reg_frame_len, reg_frame_len, sizeof(reg_frame_len));
+  saved->reg_grace = reg_grace;
+  saved->reg_policy = reg_policy;
+  saved->retired = retired;
+  saved->retired_count = retired_count;
+  saved->retired_size = retired_size;
+  saved->used_blocks = used_blocks;
+  saved->used_size = used_size;
+  saved->used_count = used_count;
+  saved->violations = violations;
+  saved->reg_ecc_ctrl = reg_ecc_ctrl;
+  saved->reg_ecc_inject = reg_ecc_inject;
+  saved->irq_must = irq_must;
+  saved->irq_may = irq_may;
+  memcpy(saved->irq_epoch, irq_epoch, sizeof(irq_epoch));
+  saved->ambiguities = ambiguities;
+  saved->alternative = alternative;
+}
+
+static void load_instance(const instance_t *saved) {
+  ports_state = saved->ports_state;
+  num_ports = saved->num_ports;
+  ports_built = saved->ports_built;
+  role = saved->role;
+  engine_ready = saved->engine_ready;
+  memcpy(reg_frame_len, saved->reg_frame_len, sizeof(reg_frame_len));
+  reg_grace = saved->reg_grace;
+  reg_policy = saved->reg_policy;
+  retired = saved->retired;
+  retired_count = saved->retired_count;
+  retired_size = saved->retired_size;
+  used_blocks = saved->used_blocks;
+  used_size = saved->used_size;
+  used_count = saved->used_count;
+  violations = saved->violations;
+  reg_ecc_ctrl = saved->reg_ecc_ctrl;
+  reg_ecc_inject = saved->reg_ecc_inject;
+  irq_must = saved->irq_must;
+  irq_may = saved->irq_may;
+  memcpy(irq_epoch, saved->irq_epoch, sizeof(irq_epoch));
+  ambiguities = saved->ambiguities;
+  alternative = saved->alternative;
+}
+
+/* Instance 0 is current from the start. Each instance keeps its own engine state, reuse record
+   and violation count, so two engines on one link can be modelled side by side. */
+void lve_model_select(int instance) {
+  if (instance < 0 || instance >= INSTANCES || instance == current_instance) return;
+  save_instance(&instances[current_instance]);
+  current_instance = instance;
+  if (instances[instance].ports_state == NULL) {
+    ports_state = NULL;
+    num_ports = ports_built = 1;
+    role = 0;
+    retired = NULL;
+    retired_count = retired_size = 0;
+    used_blocks = NULL;
+    used_size = used_count = 0;
+    violations = 0;
+    ambiguities = 0;
+    memset(irq_epoch, 0, sizeof(irq_epoch));
+    lve_model_reset();
+    return;
+  }
+  load_instance(&instances[instance]);
 }
 
 void lve_model_reset(void) {
@@ -600,7 +726,7 @@ void lve_model_write(int address, int data) {
     case LVE_FRAME_LEN_DS: reg_frame_len[0] = value & LVE_FRAME_LEN_MASK; break;
     case LVE_FRAME_LEN_US: reg_frame_len[1] = value & LVE_FRAME_LEN_MASK; break;
     case LVE_GRACE: reg_grace = value & LVE_GRACE_MASK; break;
-    case LVE_US_POLICY: reg_policy = value & LVE_US_POLICY_MASK; break;
+    case LVE_RX_POLICY: reg_policy = value & LVE_RX_POLICY_MASK; break;
     case LVE_IRQ_STATUS: irq_clear(value); break;
     case LVE_ECC_CTRL: reg_ecc_ctrl = value & ECC_CTRL_MASK; break;
     case LVE_ECC_INJECT: reg_ecc_inject = value & ECC_INJECT_MASK; break;
@@ -611,7 +737,7 @@ void lve_model_write(int address, int data) {
 /* CLASSIFIER */
 static entry_t *lookup(port_t *port, int port_id, int *way, int *row, int *stash) {
   for (int w = 0; w < WAYS; w++) {
-    int r = lve_model_h3(w, port_id);
+    int r = lve_model_h3(w, port_id) & (class_rows() - 1);
     for (int e = 0; e < ROW_ENTRIES; e++) {
       entry_t *entry = &port->ways[w][r][e];
       if (entry->valid && entry->port_id == port_id) {
@@ -640,7 +766,7 @@ static int insert(port_t *port, int port_id, int onu, int bcast, int encrypt) {
 
   if (lookup(port, port_id, NULL, NULL, NULL)) return LVE_RES_DUPLICATE;
   for (int w = 0; w < WAYS; w++) {
-    int r = lve_model_h3(w, port_id);
+    int r = lve_model_h3(w, port_id) & (class_rows() - 1);
     int load = 0;
     entry_t *free_entry = NULL;
     for (int e = 0; e < ROW_ENTRIES; e++) {
@@ -667,8 +793,8 @@ static int insert(port_t *port, int port_id, int onu, int bcast, int encrypt) {
 /* SWITCHING */
 static void take(port_t *port, int context, int dir) {
   context_t *ctx = &port->contexts[context];
-  if (dir == LVE_DIR_DS) {
-    slot_t *old = &port->slots[context][ctx->active[0]];
+  if (dir == tx_dir()) {
+    slot_t *old = &port->slots[context][ctx->active[dir]];
     old->fresh = 0;
     if (old->valid) retire_key(old->key);
   }
@@ -686,8 +812,9 @@ static void take_due(port_t *port, int context) {
 
 static int grace_open(port_t *port, int context) {
   context_t *ctx = &port->contexts[context];
-  uint64_t count = port->confirmed[1];
-  return ctx->record && ctx->taken[1] && port->confirmed_valid[1] && ctx->frame <= count &&
+  int dir = rx_dir();
+  uint64_t count = port->confirmed[dir];
+  return ctx->record && ctx->taken[dir] && port->confirmed_valid[dir] && ctx->frame <= count &&
          count <= ctx->end;
 }
 
@@ -706,6 +833,15 @@ int lve_model_command(int opcode, int port_index, int port_id, int entry_word, c
   port_t *port = &ports_state[port_index];
   port_id &= 0xFFFF;
   frame &= FCNT_MASK;
+
+  /* The ONU build knows ONU 0 only. The ONU field of a broadcast command names nothing, and a
+     broadcast entry stores ONU 0 there. */
+  if (role && (opcode == LVE_OP_INSERT || opcode == LVE_OP_MODIFY ||
+               opcode == LVE_OP_KEY_LOAD || opcode == LVE_OP_ANNOUNCE)) {
+    if (!bcast && onu != 0) return LVE_RES_BAD_ARGUMENT;
+    onu = 0;
+    context = bcast ? BCAST_CONTEXT : 0;
+  }
 
   switch ((unsigned)opcode) {
     case LVE_OP_INSERT:
@@ -867,7 +1003,7 @@ static void decide(port_t *port, int dir, uint64_t user) {
   pd->index0 = offset / 8;
   pd->ks_block = -1;
 
-  if (dir == LVE_DIR_US && !engine_ready) {
+  if (dir == rx_dir() && !engine_ready) {
     pd->action = ACT_DROP;
     pd->cls = LVE_CLASS_INIT;
     pd->decision_cls = LVE_CLASS_INIT;
@@ -919,9 +1055,9 @@ static void decide(port_t *port, int dir, uint64_t user) {
     if (ctx->record && !ctx->taken[dir] && f >= ctx->frame) take(port, context, dir);
 
     /* key selection */
-    if (dir == LVE_DIR_DS) {
+    if (dir == tx_dir()) {
       if (entry->encrypt) {
-        slot = ctx->active[0];
+        slot = ctx->active[dir];
         if (!port->slots[context][slot].valid) cls = LVE_CLASS_KEY;
         else if (port->slots[context][slot].doomed) doomed_use = 1;
       }
@@ -933,8 +1069,8 @@ static void decide(port_t *port, int dir, uint64_t user) {
         cls = LVE_CLASS_KEY;
       } else {
         slot = index - 1;
-        int in_grace = ctx->record && ctx->taken[1] && ctx->frame <= f && f <= ctx->end;
-        if (!port->slots[context][slot].valid || (slot != ctx->active[1] && !in_grace))
+        int in_grace = ctx->record && ctx->taken[dir] && ctx->frame <= f && f <= ctx->end;
+        if (!port->slots[context][slot].valid || (slot != ctx->active[dir] && !in_grace))
           cls = LVE_CLASS_KEY;
         else if (port->slots[context][slot].doomed)
           doomed_use = 1;
@@ -980,8 +1116,8 @@ static void decide(port_t *port, int dir, uint64_t user) {
             violations++;
           }
         }
-        if (dir == LVE_DIR_DS && key_retired(pd->key)) {
-          fprintf(stderr, "model: DS fragment under a retired key, port %d frame %llu\n",
+        if (dir == tx_dir() && key_retired(pd->key)) {
+          fprintf(stderr, "model: transmit fragment under a retired key, port %d frame %llu\n",
                   (int)(port - ports_state), (unsigned long long)f);
           violations++;
         }
@@ -993,7 +1129,7 @@ static void decide(port_t *port, int dir, uint64_t user) {
   pd->decision_cls = cls;
   if (cls == LVE_CLASS_NONE) {
     pd->desc = (pd->desc & DESC_KEY_CLEAR) | ((uint64_t)key_index << 49);
-  } else if (dir == LVE_DIR_DS || (reg_policy & LVE_US_POLICY_DROP(cls))) {
+  } else if (dir == tx_dir() || (reg_policy & LVE_RX_POLICY_DROP(cls))) {
     pd->action = ACT_DROP;
   } else {
     pd->action = ACT_FLAG;
@@ -1056,7 +1192,7 @@ int lve_model_beat(int port_index, int dir, uint64_t data, int keep, int last, u
   /* marks */
   if (!pd->in_packet && keep == 0 && last) {
     flags = LVE_BEAT_START | LVE_BEAT_MARK | LVE_BEAT_END;
-    if (dir == LVE_DIR_US && !engine_ready) return flags;
+    if (dir == rx_dir() && !engine_ready) return flags;
     if (!MARK_IS_BURST(user)) frame_mark(port, dir, MARK_FCNT(user));
     else if (dir == LVE_DIR_US) burst_mark(port, user);
     *out_last = 1;

@@ -24,6 +24,8 @@ extern "C" {
 
 /* CONFIGURATION AND STATE */
 void lve_model_init(int ports);
+void lve_model_set_role(int role);                        /* 0 OLT, 1 ONU, before traffic */
+void lve_model_select(int instance);                      /* 0 or 1, for two engines on one link */
 void lve_model_reset(void);
 void lve_model_set_ready(int ready);
 void lve_model_write(int address, int data);

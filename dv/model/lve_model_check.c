@@ -73,16 +73,22 @@ static uint32_t last_word(int row, int halves, int uncorrectable, int source) {
          ((uint32_t)source << 13);
 }
 
-static uint64_t expected_lanes(const uint32_t *key, uint64_t fcnt, uint32_t index,
-                               uint64_t payload) {
+/* beat 2k + half of a block: keystream bytes 8 * half to 8 * half + 7 on lanes 0 to 7 */
+static uint64_t keystream_lanes(int dir, const uint32_t *key, uint64_t fcnt, uint32_t index,
+                                int half, uint64_t payload) {
   uint32_t counter[4], stream[4];
-  lve_model_counter_block(0, fcnt, index, counter);
+  lve_model_counter_block(dir, fcnt, index, counter);
   lve_model_aes(key, counter, stream);
   for (int lane = 0; lane < 8; lane++) {
-    int bit = 127 - 8 * lane;
+    int bit = 127 - 8 * (8 * half + lane);
     payload ^= (uint64_t)((stream[bit / 32] >> (bit % 32 - 7)) & 0xFF) << (8 * lane);
   }
   return payload;
+}
+
+static uint64_t expected_lanes(const uint32_t *key, uint64_t fcnt, uint32_t index,
+                               uint64_t payload) {
+  return keystream_lanes(0, key, fcnt, index, 0, payload);
 }
 
 static int ecc_offset;
@@ -433,6 +439,391 @@ static void ecc_cases(void) {
         "ECC_LAST reset", 1, 0);
 }
 
+/* ONU ROLE */
+static uint64_t burst_word(uint32_t offset, uint32_t length, int owner) {
+  return (1ull << 63) | offset | ((uint64_t)length << 18) | ((uint64_t)owner << 36);
+}
+
+static void burst(uint32_t offset, uint32_t length, int owner) {
+  uint64_t data, user;
+  int keep, last;
+  lve_model_beat(0, 1, 0, 0, 1, burst_word(offset, length, owner), &data, &keep, &last, &user);
+}
+
+static void frames(int dir, uint64_t first, uint64_t last) {
+  for (uint64_t count = first; count <= last; count++) mark(0, dir, count);
+}
+
+/* One-beat fragment of port 0 with a key index; returns the beat flags. */
+static int beat8(int dir, int port_id, int offset, uint64_t fcnt, int key_index, uint64_t payload,
+                 uint64_t *out, uint64_t *user) {
+  int keep, last;
+  uint64_t head = desc(port_id, 8, offset, (int)fcnt) | ((uint64_t)key_index << 49);
+  return lve_model_beat(0, dir, payload, 0xFF, 1, head, out, &keep, &last, user);
+}
+
+static int out_key_index(uint64_t user) { return (int)((user >> 49) & 3); }
+
+static int out_error(uint64_t user) { return (int)((user >> 56) & 0x1F); }
+
+static int passed_crypt(int flags) {
+  return flags_class(flags) == LVE_CLASS_NONE && (flags & LVE_BEAT_CRYPT) &&
+         (flags & LVE_BEAT_EMIT);
+}
+
+static int flagged(int flags, uint64_t user, int cls) {
+  return flags_class(flags) == cls && !(flags & LVE_BEAT_DROPPED) && (flags & LVE_BEAT_EMIT) &&
+         out_error(user) == (0x10 | cls);
+}
+
+static int dropped(int flags, int cls) {
+  return flags_class(flags) == cls && (flags & LVE_BEAT_DROPPED) && !(flags & LVE_BEAT_EMIT);
+}
+
+static int insert_entry(int port_id, int onu, int bcast, int encrypt) {
+  int read_word = 0;
+  uint32_t unused[4] = {0, 0, 0, 0};
+  return lve_model_command(LVE_OP_INSERT, 0, port_id, entry_word(onu, bcast, encrypt, 0), unused,
+                           0, &read_word);
+}
+
+static void onu_cases(void) {
+  const int unicast = 0x0123;
+  const int broadcast = 0x0FFF;
+  const int stranger = 0x0456;
+  const uint64_t payload = 0x0011223344556677ull;
+  uint32_t keys[16][4];
+  uint64_t out, user, want, frags, bytes, frags_before, bytes_before, none_before;
+  int flags, keep, last, read_word, result;
+  int ds_active, us_active, record, target, ds_taken, us_taken;
+  int flips0, flips1, valid, poisoned;
+  uint64_t frame, end;
+
+  for (int index = 0; index < 16; index++)
+    for (int word = 0; word < 4; word++)
+      keys[index][word] = 0x5A000000u + 0x100u * (uint32_t)index + (uint32_t)word;
+
+  lve_model_init(1);
+  lve_model_set_role(1);
+
+  /* receive before ready */
+  flags = lve_model_beat(0, 0, 0, 0, 1, 40, &out, &keep, &last, &user);
+  check(!(flags & LVE_BEAT_EMIT), "ONU DS mark before ready discarded", 0, (uint64_t)flags);
+  flags = beat8(0, unicast, 0, 40, 1, payload, &out, &user);
+  check(dropped(flags, LVE_CLASS_INIT), "ONU DS fragment before ready is init", LVE_CLASS_INIT,
+        flags_class(flags));
+  lve_model_set_ready(1);
+
+  /* classifier: way 0 of 0x0123 is 3a ^ c5 ^ b4 ^ 16 = 5d, so row d of 16 */
+  check(insert_entry(unicast, 0, 0, 1) == LVE_RES_OK, "ONU insert ONU 0", 0, 1);
+  lve_model_command(LVE_OP_READ, 0, unicast, 0, keys[0], 0, &read_word);
+  check((((uint32_t)read_word >> 24) & 0xFF) == 0x0D && ((read_word >> 16) & 7) == 0,
+        "ONU classifier row is the low four bits", 0x0D, ((uint32_t)read_word >> 24) & 0xFF);
+
+  /* commands that name a unicast ONU other than 0 */
+  check(insert_entry(0x0200, 1, 0, 1) == LVE_RES_BAD_ARGUMENT, "ONU insert of ONU 1",
+        LVE_RES_BAD_ARGUMENT, 0);
+  check(lve_model_command(LVE_OP_READ, 0, 0x0200, 0, keys[0], 0, &read_word) == LVE_RES_MISSING,
+        "refused insert adds nothing", LVE_RES_MISSING, 0);
+  check(lve_model_command(LVE_OP_MODIFY, 0, unicast, entry_word(1, 0, 1, 0), keys[0], 0,
+                          &read_word) == LVE_RES_BAD_ARGUMENT,
+        "ONU modify to ONU 1", LVE_RES_BAD_ARGUMENT, 0);
+  result = key_command(LVE_OP_KEY_LOAD, 0, 1, 0, 0, keys[1], 0);
+  check(result == LVE_RES_BAD_ARGUMENT, "ONU key load of ONU 1", LVE_RES_BAD_ARGUMENT,
+        (uint64_t)result);
+  result = key_command(LVE_OP_ANNOUNCE, 0, 127, 0, 1, keys[1], 50);
+  check(result == LVE_RES_BAD_ARGUMENT, "ONU announce of ONU 127", LVE_RES_BAD_ARGUMENT,
+        (uint64_t)result);
+
+  /* the broadcast bit addresses the broadcast context whatever the ONU field */
+  check(insert_entry(broadcast, 3, 1, 1) == LVE_RES_OK, "ONU broadcast insert", 0, 1);
+  lve_model_command(LVE_OP_READ, 0, broadcast, 0, keys[0], 0, &read_word);
+  check((read_word & 0x7F) == 0 && (read_word & (1 << 8)) && (read_word & (1 << 9)),
+        "ONU broadcast entry holds ONU 0", 0x300, (uint64_t)(read_word & 0x37F));
+  result = key_command(LVE_OP_KEY_LOAD, 0, 1, 1, 0, keys[10], 0);
+  check(result == LVE_RES_OK, "ONU broadcast load A with ONU field 1", 0, (uint64_t)result);
+  check(key_command(LVE_OP_KEY_LOAD, 0, 0, 0, 0, keys[1], 0) == LVE_RES_OK, "ONU load A", 0, 1);
+  check(key_command(LVE_OP_KEY_LOAD, 0, 0, 0, 1, keys[2], 0) == LVE_RES_OK, "ONU load B", 0, 1);
+
+  /* key rows 0, 1, 256 and 257 only */
+  lve_model_key_flip(0, 2, 0);
+  check(row_state(0, 2, &flips0, &flips1, &valid, &poisoned) == -1 &&
+            row_state(0, 255, &flips0, &flips1, &valid, &poisoned) == -1 &&
+            row_state(0, 1, &flips0, &flips1, &valid, &poisoned) == 0 && valid &&
+            row_state(0, 256, &flips0, &flips1, &valid, &poisoned) == 0 && valid,
+        "ONU key rows", 0, 1);
+
+  /* transmit on US: active slot A, then B from frame F = 42, key index reported */
+  frames(1, 40, 41);
+  result = key_command(LVE_OP_ANNOUNCE, 0, 0, 0, 1, keys[0], 42);
+  check(result == LVE_RES_OK, "ONU announce B at 42", 0, (uint64_t)result);
+  burst(0, 64, 0);
+  flags = beat8(1, unicast, 0, 41, 3, payload, &out, &user);
+  want = keystream_lanes(1, keys[1], 41, 0, 0, payload);
+  check(passed_crypt(flags) && out_key_index(user) == 1 && out == want,
+        "ONU US transmit under A ignores the input key index", want, out);
+  mark(0, 1, 42);
+  burst(0, 64, 0);
+  flags = beat8(1, unicast, 0, 42, 0, payload, &out, &user);
+  want = keystream_lanes(1, keys[2], 42, 0, 0, payload);
+  check(passed_crypt(flags) && out_key_index(user) == 2 && out == want,
+        "ONU US transmit takes the switch at F", want, out);
+  lve_model_context(0, 0, &ds_active, &us_active, &record, &target, &ds_taken, &us_taken, &frame,
+                    &end);
+  check(us_active == 1 && us_taken && ds_active == 0 && !ds_taken, "ONU US took, DS not yet", 1,
+        (uint64_t)us_active);
+
+  /* receive on DS: key index names the slot, old slot inside F <= f <= E = 43 */
+  frames(0, 40, 41);
+  flags = beat8(0, unicast, 0, 41, 2, payload, &out, &user);
+  check(flagged(flags, user, LVE_CLASS_KEY) && out == payload && out_key_index(user) == 2,
+        "ONU DS slot B before the switch is a flagged key error", LVE_CLASS_KEY,
+        flags_class(flags));
+  flags = beat8(0, unicast, 8, 41, 1, payload, &out, &user);
+  want = keystream_lanes(0, keys[1], 41, 1, 0, payload);
+  check(passed_crypt(flags) && out_key_index(user) == 1 && out == want, "ONU DS decrypts under A",
+        want, out);
+  mark(0, 0, 42);
+  flags = beat8(0, unicast, 0, 42, 1, payload, &out, &user);
+  want = keystream_lanes(0, keys[1], 42, 0, 0, payload);
+  check(passed_crypt(flags) && out_key_index(user) == 1 && out == want,
+        "ONU DS old slot in the grace window", want, out);
+  lve_model_context(0, 0, &ds_active, &us_active, &record, &target, &ds_taken, &us_taken, &frame,
+                    &end);
+  check(ds_active == 1 && ds_taken && end == 43, "ONU DS took at its first fragment in F", 1,
+        (uint64_t)ds_active);
+  flags = beat8(0, unicast, 8, 42, 2, payload, &out, &user);
+  want = keystream_lanes(0, keys[2], 42, 1, 0, payload);
+  check(passed_crypt(flags) && out_key_index(user) == 2 && out == want, "ONU DS active slot B",
+        want, out);
+  mark(0, 0, 43);
+  flags = beat8(0, unicast, 0, 43, 1, payload, &out, &user);
+  want = keystream_lanes(0, keys[1], 43, 0, 0, payload);
+  check(passed_crypt(flags) && out == want, "ONU DS old slot at E", want, out);
+  mark(0, 0, 44);
+  flags = beat8(0, unicast, 0, 44, 1, payload, &out, &user);
+  check(flagged(flags, user, LVE_CLASS_KEY) && out == payload, "ONU DS old slot after E",
+        LVE_CLASS_KEY, flags_class(flags));
+  lve_model_write(LVE_RX_POLICY, (int)LVE_RX_POLICY_DROP(LVE_CLASS_KEY));
+  flags = beat8(0, unicast, 8, 44, 1, payload, &out, &user);
+  check(dropped(flags, LVE_CLASS_KEY), "RX_POLICY drops a key error on ONU DS", LVE_CLASS_KEY,
+        flags_class(flags));
+  lve_model_write(LVE_RX_POLICY, 0);
+
+  /* the US take was the transmit take, so A lost its fresh bit */
+  result = key_command(LVE_OP_ANNOUNCE, 0, 0, 0, 0, keys[0], 50);
+  check(result == LVE_RES_STALE, "ONU announce back to A is stale", LVE_RES_STALE,
+        (uint64_t)result);
+
+  /* broadcast on DS by key index */
+  check(key_command(LVE_OP_KEY_LOAD, 0, 0, 1, 1, keys[11], 0) == LVE_RES_OK,
+        "ONU broadcast load B", 0, 1);
+  flags = beat8(0, broadcast, 16, 44, 1, payload, &out, &user);
+  want = keystream_lanes(0, keys[10], 44, 2, 0, payload);
+  check(passed_crypt(flags) && out_key_index(user) == 1 && out == want,
+        "ONU DS broadcast under broadcast A", want, out);
+  flags = beat8(0, broadcast, 24, 44, 2, payload, &out, &user);
+  check(flagged(flags, user, LVE_CLASS_KEY), "ONU DS broadcast B before its switch",
+        LVE_CLASS_KEY, flags_class(flags));
+  result = key_command(LVE_OP_ANNOUNCE, 0, 0, 1, 1, keys[0], 46);
+  check(result == LVE_RES_OK, "ONU announce broadcast B at 46", 0, (uint64_t)result);
+  frames(0, 45, 46);
+  flags = beat8(0, broadcast, 0, 46, 2, payload, &out, &user);
+  want = keystream_lanes(0, keys[11], 46, 0, 0, payload);
+  check(passed_crypt(flags) && out_key_index(user) == 2 && out == want,
+        "ONU DS broadcast B after its switch", want, out);
+  flags = beat8(0, broadcast, 8, 46, 1, payload, &out, &user);
+  want = keystream_lanes(0, keys[10], 46, 1, 0, payload);
+  check(passed_crypt(flags) && out_key_index(user) == 1 && out == want,
+        "ONU DS broadcast A in its grace window", want, out);
+  lve_model_context(0, 128, &ds_active, &us_active, &record, &target, &ds_taken, &us_taken,
+                    &frame, &end);
+  check(ds_taken && !us_taken, "broadcast US half waits for US frames", 1, (uint64_t)us_taken);
+
+  /* transmit on US drops every burst fault, whatever RX_POLICY says */
+  lve_model_counter(0, 1, LVE_CLASS_BURST, &frags_before, &bytes_before);
+  mark(0, 1, 43);
+  burst(0, 64, 0);
+  flags = beat8(1, broadcast, 0, 43, 0, payload, &out, &user);
+  check(dropped(flags, LVE_CLASS_BURST), "ONU US broadcast port ID is a burst error",
+        LVE_CLASS_BURST, flags_class(flags));
+  flags = beat8(1, unicast, 64, 43, 0, payload, &out, &user);
+  check(dropped(flags, LVE_CLASS_BURST), "ONU US fragment outside its window", LVE_CLASS_BURST,
+        flags_class(flags));
+  burst(64, 64, 5);
+  flags = beat8(1, unicast, 72, 43, 0, payload, &out, &user);
+  check(dropped(flags, LVE_CLASS_BURST), "ONU US burst of another owner", LVE_CLASS_BURST,
+        flags_class(flags));
+  lve_model_counter(0, 1, LVE_CLASS_BURST, &frags, &bytes);
+  check(frags == frags_before + 3 && bytes == bytes_before + 24, "ONU US burst counts",
+        bytes_before + 24, bytes);
+  flags = lve_model_beat(0, 1, payload, 0xFF, 1, desc(unicast, 8, 80, 43) | (1ull << 51), &out,
+                         &keep, &last, &user);
+  check(dropped(flags, LVE_CLASS_HEADER), "ONU US header error dropped", LVE_CLASS_HEADER,
+        flags_class(flags));
+
+  /* port IDs of other ONUs on DS are port-ID errors by RX_POLICY */
+  lve_model_counter(0, 0, LVE_CLASS_PORT_ID, &frags_before, &bytes_before);
+  lve_model_counter(0, 0, LVE_CLASS_NONE, &frags, &none_before);
+  flags = beat8(0, stranger, 16, 46, 1, payload, &out, &user);
+  check(flagged(flags, user, LVE_CLASS_PORT_ID) && out == payload && out_key_index(user) == 1,
+        "ONU DS unknown port ID flagged", LVE_CLASS_PORT_ID, flags_class(flags));
+  lve_model_write(LVE_RX_POLICY, (int)LVE_RX_POLICY_DROP(LVE_CLASS_PORT_ID));
+  flags = beat8(0, stranger, 24, 46, 0, payload, &out, &user);
+  check(dropped(flags, LVE_CLASS_PORT_ID), "ONU DS unknown port ID dropped", LVE_CLASS_PORT_ID,
+        flags_class(flags));
+  lve_model_write(LVE_RX_POLICY, 0);
+  lve_model_counter(0, 0, LVE_CLASS_PORT_ID, &frags, &bytes);
+  check(frags == frags_before + 2 && bytes == bytes_before + 8, "ONU DS port-ID counts",
+        bytes_before + 8, bytes);
+  lve_model_counter(0, 0, LVE_CLASS_NONE, &frags, &bytes);
+  check(bytes == none_before + 8, "flagged bytes count as sent", none_before + 8, bytes);
+
+  /* three broadcast rekeys in a row with frame marks only on US */
+  lve_model_init(1);
+  lve_model_set_ready(1);
+  insert_entry(broadcast, 0, 1, 1);
+  check(key_command(LVE_OP_KEY_LOAD, 0, 0, 1, 0, keys[3], 0) == LVE_RES_OK, "rekey load A", 0, 1);
+  frames(0, 9, 10);
+  frames(1, 9, 10);
+  for (int round = 1; round <= 3; round++) {
+    int slot = round % 2;
+    uint64_t switch_frame = 8 + 4 * (uint64_t)round;
+    char what[64];
+    result = key_command(LVE_OP_KEY_LOAD, 0, 0, 1, slot, keys[3 + round], 0);
+    snprintf(what, sizeof(what), "broadcast rekey %d load", round);
+    check(result == LVE_RES_OK, what, LVE_RES_OK, (uint64_t)result);
+    result = key_command(LVE_OP_ANNOUNCE, 0, 0, 1, slot, keys[0], switch_frame);
+    snprintf(what, sizeof(what), "broadcast rekey %d announce", round);
+    check(result == LVE_RES_OK, what, LVE_RES_OK, (uint64_t)result);
+    frames(0, switch_frame - 1, switch_frame);
+    frames(1, switch_frame - 1, switch_frame);
+    flags = beat8(0, broadcast, 0, switch_frame, slot + 1, payload, &out, &user);
+    want = keystream_lanes(0, keys[3 + round], switch_frame, 0, 0, payload);
+    snprintf(what, sizeof(what), "broadcast rekey %d DS traffic", round);
+    check(passed_crypt(flags) && out == want, what, want, out);
+    frames(0, switch_frame + 1, switch_frame + 2);
+    frames(1, switch_frame + 1, switch_frame + 2);
+  }
+
+  /* without US frames the US half stays untaken and the next load is refused */
+  check(key_command(LVE_OP_KEY_LOAD, 0, 0, 1, 0, keys[7], 0) == LVE_RES_OK, "rekey 4 load", 0, 1);
+  check(key_command(LVE_OP_ANNOUNCE, 0, 0, 1, 0, keys[0], 24) == LVE_RES_OK, "rekey 4 announce",
+        0, 1);
+  frames(0, 23, 26);
+  result = key_command(LVE_OP_KEY_LOAD, 0, 0, 1, 1, keys[8], 0);
+  check(result == LVE_RES_IN_USE, "rekey 5 load waits for US frames", LVE_RES_IN_USE,
+        (uint64_t)result);
+  frames(1, 23, 24);
+  result = key_command(LVE_OP_KEY_LOAD, 0, 0, 1, 1, keys[8], 0);
+  check(result == LVE_RES_OK, "rekey 5 load after US frames", LVE_RES_OK, (uint64_t)result);
+
+  /* reuse and retired-key bookkeeping in the ONU role */
+  lve_model_init(1);
+  lve_model_set_ready(1);
+  insert_entry(unicast, 0, 0, 1);
+  insert_entry(broadcast, 0, 1, 1);
+  key_command(LVE_OP_KEY_LOAD, 0, 0, 0, 0, keys[12], 0);
+  key_command(LVE_OP_KEY_LOAD, 0, 0, 1, 0, keys[12], 0);
+  int violations = lve_model_violations();
+  int blocks = lve_model_blocks();
+  frames(0, 80, 81);
+  flags = beat8(0, unicast, 0, 81, 1, payload, &out, &user);
+  check(passed_crypt(flags) && lve_model_blocks() == blocks + 1 &&
+            lve_model_violations() == violations,
+        "ONU DS block recorded", (uint64_t)blocks + 1, (uint64_t)lve_model_blocks());
+  frames(0, 80, 81);
+  flags = beat8(0, broadcast, 0, 81, 1, payload, &out, &user);
+  check(passed_crypt(flags) && lve_model_violations() == violations + 1,
+        "one key in two contexts repeats a DS block", (uint64_t)violations + 1,
+        (uint64_t)lve_model_violations());
+  frames(1, 80, 81);
+  burst(0, 64, 0);
+  flags = beat8(1, unicast, 0, 81, 0, payload, &out, &user);
+  check(passed_crypt(flags) && lve_model_blocks() == blocks + 2 &&
+            lve_model_violations() == violations + 1,
+        "the direction bit keeps US apart from DS", (uint64_t)blocks + 2,
+        (uint64_t)lve_model_blocks());
+  key_command(LVE_OP_KEY_LOAD, 0, 0, 0, 1, keys[13], 0);
+  key_command(LVE_OP_ANNOUNCE, 0, 0, 0, 1, keys[0], 83);
+  frames(0, 82, 83);
+  flags = beat8(0, unicast, 0, 83, 2, payload, &out, &user);
+  check(passed_crypt(flags), "ONU DS takes B first", 0, flags_class(flags));
+  mark(0, 1, 82);
+  burst(0, 64, 0);
+  flags = beat8(1, unicast, 0, 82, 0, payload, &out, &user);
+  check(passed_crypt(flags) && out_key_index(user) == 1 && lve_model_violations() == violations + 1,
+        "the receive take retires no key", (uint64_t)violations + 1,
+        (uint64_t)lve_model_violations());
+  mark(0, 1, 83);
+  burst(0, 64, 0);
+  flags = beat8(1, unicast, 0, 83, 0, payload, &out, &user);
+  check(passed_crypt(flags) && out_key_index(user) == 2, "ONU US switched to B", 2,
+        (uint64_t)out_key_index(user));
+  frames(0, 84, 85);
+  result = key_command(LVE_OP_KEY_LOAD, 0, 0, 0, 0, keys[12], 0);
+  check(result == LVE_RES_OK, "reload of the retired key into A", 0, (uint64_t)result);
+  result = key_command(LVE_OP_ANNOUNCE, 0, 0, 0, 0, keys[0], 87);
+  check(result == LVE_RES_OK, "announce A at 87", 0, (uint64_t)result);
+  violations = lve_model_violations();
+  frames(1, 84, 87);
+  burst(0, 64, 0);
+  flags = beat8(1, unicast, 0, 87, 0, payload, &out, &user);
+  check(passed_crypt(flags) && lve_model_violations() == violations + 1,
+        "ONU US transmit under a retired key is a violation", (uint64_t)violations + 1,
+        (uint64_t)lve_model_violations());
+  frames(0, 86, 87);
+  flags = beat8(0, unicast, 0, 87, 1, payload, &out, &user);
+  check(passed_crypt(flags) && lve_model_violations() == violations + 1,
+        "ONU DS receive under that key is no transmit violation", (uint64_t)violations + 1,
+        (uint64_t)lve_model_violations());
+
+  /* keystream identity: ONU US transmit in instance 0, OLT US receive in instance 1 */
+  {
+    const uint64_t plain[4] = {0x0102030405060708ull, 0x1112131415161718ull,
+                               0x2122232425262728ull, 0x3132333435363738ull};
+    uint64_t cipher[4], back[4];
+    int identical = 1, direct = 1;
+
+    lve_model_init(1);
+    lve_model_set_ready(1);
+    insert_entry(unicast, 0, 0, 1);
+    key_command(LVE_OP_KEY_LOAD, 0, 0, 0, 0, keys[14], 0);
+    frames(1, 70, 71);
+    burst(0, 256, 0);
+    for (int beat = 0; beat < 4; beat++) {
+      uint64_t head = beat == 0 ? desc(unicast, 32, 16, 71) : 0;
+      lve_model_beat(0, 1, plain[beat], 0xFF, beat == 3, head, &cipher[beat], &keep, &last,
+                     &user);
+      if (cipher[beat] != keystream_lanes(1, keys[14], 71, 2 + beat / 2, beat % 2, plain[beat]))
+        direct = 0;
+    }
+    check(direct, "ONU US keystream is AES of the US counter block", 1, 0);
+
+    lve_model_select(1);
+    lve_model_init(1);
+    lve_model_set_ready(1);
+    check(insert_entry(unicast, 9, 0, 1) == LVE_RES_OK &&
+              key_command(LVE_OP_KEY_LOAD, 0, 9, 0, 0, keys[14], 0) == LVE_RES_OK,
+          "OLT instance takes ONU 9", 0, 1);
+    frames(1, 70, 71);
+    burst(0, 256, 9);
+    for (int beat = 0; beat < 4; beat++) {
+      uint64_t head = beat == 0 ? desc(unicast, 32, 16, 71) | (1ull << 49) : 0;
+      flags = lve_model_beat(0, 1, cipher[beat], 0xFF, beat == 3, head, &back[beat], &keep,
+                             &last, &user);
+      if (!(flags & LVE_BEAT_CRYPT) || back[beat] != plain[beat]) identical = 0;
+    }
+    check(identical, "OLT US receive inverts ONU US transmit", 1, 0);
+    check(lve_model_blocks() == 2 && lve_model_violations() == 0,
+          "each instance keeps its own reuse record", 2, (uint64_t)lve_model_blocks());
+    lve_model_select(0);
+    result = key_command(LVE_OP_KEY_LOAD, 0, 1, 0, 0, keys[15], 0);
+    check(result == LVE_RES_BAD_ARGUMENT, "instance 0 keeps the ONU role", LVE_RES_BAD_ARGUMENT,
+          (uint64_t)result);
+  }
+}
+
 int main(void) {
   /* FIPS-197 appendix C.1 */
   const uint32_t kat_key[4] = {0x0c0d0e0f, 0x08090a0b, 0x04050607, 0x00010203};
@@ -626,6 +1017,7 @@ int main(void) {
   }
 
   ecc_cases();
+  onu_cases();
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0 || passed == 0;

@@ -18,14 +18,15 @@ static const symbol_t symbols[] = {
     {"VERSION", LVE_VERSION},
     {"VERSION_VALUE", LVE_VERSION_VALUE},
     {"CONFIG", LVE_CONFIG},
+    {"CONFIG_ROLE_ONU", LVE_CONFIG_ROLE_ONU},
     {"STATUS", LVE_STATUS},
     {"FRAME_LEN_DS", LVE_FRAME_LEN_DS},
     {"FRAME_LEN_US", LVE_FRAME_LEN_US},
     {"FRAME_LEN_RESET", LVE_FRAME_LEN_RESET},
     {"GRACE", LVE_GRACE},
     {"GRACE_RESET", LVE_GRACE_RESET},
-    {"US_POLICY", LVE_US_POLICY},
-    {"US_POLICY_MASK", LVE_US_POLICY_MASK},
+    {"RX_POLICY", LVE_RX_POLICY},
+    {"RX_POLICY_MASK", LVE_RX_POLICY_MASK},
     {"IRQ_STATUS", LVE_IRQ_STATUS},
     {"IRQ_ENABLE", LVE_IRQ_ENABLE},
     {"IRQ_CLASS_MASK", LVE_IRQ_CLASS_MASK},
@@ -192,6 +193,7 @@ int lve_reg_config_ports(int word) {
 int lve_reg_config_pipelines(int word) {
   return (int)(((uint32_t)word & LVE_CONFIG_PIPELINES_MASK) >> LVE_CONFIG_PIPELINES_SHIFT);
 }
+int lve_reg_config_role(int word) { return ((uint32_t)word & LVE_CONFIG_ROLE_ONU) != 0; }
 int lve_reg_cmd_busy(int word) { return ((uint32_t)word & LVE_CMD_STATUS_BUSY) != 0; }
 int lve_reg_cmd_done(int word) { return ((uint32_t)word & LVE_CMD_STATUS_DONE) != 0; }
 int lve_reg_cmd_result(int word) {
