@@ -18,12 +18,12 @@ module lve_ks_sched #(
     output tag_t                        pipe_tag_o     [PIPES],
     output logic [             NPD-1:0] discard_valid_o,
     output logic [ lve_pkg::RING_W-1:0] discard_slot_o [  NPD],
-    input  logic [       CFG.ports-1:0] ds_tick_i,
-    input  logic [       CFG.ports-1:0] ds_cancel_i,
+    input  logic [       CFG.ports-1:0] tx_tick_i,
+    input  logic [       CFG.ports-1:0] tx_cancel_i,
     output logic                        backlog_ok_o,
     input  logic                        hold_i,
     output logic [ lve_pkg::STAT_W-1:0] issued_o       [PIPES],
-    output logic [ lve_pkg::STAT_W-1:0] us_discards_o
+    output logic [ lve_pkg::STAT_W-1:0] rx_discards_o
 );
 
   import lve_pkg::*;
@@ -36,6 +36,8 @@ module lve_ks_sched #(
   localparam int unsigned PORT_W = (CFG.ports > 1) ? $clog2(CFG.ports) : 1;
   localparam int unsigned BACKLOG_W = $clog2(CFG.tx_backlog + 2 * CFG.ports + 1);
   localparam int unsigned TALLY_W = $clog2(NPD + 1);
+  localparam lve_dir_e TX_DIR = tx_dir(CFG.role);
+  localparam lve_dir_e RX_DIR = rx_dir(CFG.role);
 
   // REQUEST QUEUES
   req_t               head        [NPD];
@@ -110,12 +112,12 @@ module lve_ks_sched #(
 
   for (genvar pd = 0; pd < NPD; pd++) begin : g_heads
     localparam int unsigned PORT = pd / 2;
-    localparam bit UPSTREAM = (pd % 2) == 1;
+    localparam bit RECEIVE = (pd % 2) == int'(RX_DIR);
     assign deadline[pd] = head[pd].deadline;
     assign slack[pd] = deadline[pd] - next_stamp;
     assign rotated[pd] = PORT_W'(PORT) - rotation_q;
     assign live[pd] = (pending_q[pd] != '0);
-    assign late[pd] = UPSTREAM && slack[pd][STAMP_W-1];
+    assign late[pd] = RECEIVE && slack[pd][STAMP_W-1];
     assign compete[pd] = live[pd] && !late[pd] && !hold_i;
     assign drop[pd] = live[pd] && late[pd];
   end
@@ -123,6 +125,7 @@ module lve_ks_sched #(
   // Heads are ordered by their signed slack against the next stamp. A
   // difference of two deadlines modulo 256 is no order once heads lie 128 or
   // more cycles apart, and two heads could then share a rank and a pipeline.
+  // On equal slack the receive head goes first, because the line cannot wait.
   always_comb begin
     for (int i = 0; i < NPD; i++) begin
       rank[i] = '0;
@@ -130,7 +133,7 @@ module lve_ks_sched #(
         logic ahead;
         if (slack[j] == slack[i]) begin
           if ((j % 2) != (i % 2)) begin
-            ahead = (j % 2) == 1;
+            ahead = (j % 2) == int'(RX_DIR);
           end else begin
             ahead = rotated[j] < rotated[i];
           end
@@ -190,22 +193,22 @@ module lve_ks_sched #(
     end
   end
 
-  // DS BACKLOG
+  // TRANSMIT BACKLOG
   logic [BACKLOG_W-1:0] backlog_q;
   logic [BACKLOG_W-1:0] backlog_next;
-  logic [  TALLY_W-1:0] ds_grants;
+  logic [  TALLY_W-1:0] tx_grants;
 
   always_comb begin
-    ds_grants = '0;
+    tx_grants = '0;
     for (int port = 0; port < int'(CFG.ports); port++) begin
-      ds_grants = ds_grants + TALLY_W'(grant_q[2*port]);
+      tx_grants = tx_grants + TALLY_W'(grant_q[2*port+int'(TX_DIR)]);
     end
   end
 
   assign backlog_next = backlog_q + BACKLOG_W'($countones(
-      ds_tick_i
-  )) - BACKLOG_W'(ds_grants) - BACKLOG_W'($countones(
-      ds_cancel_i
+      tx_tick_i
+  )) - BACKLOG_W'(tx_grants) - BACKLOG_W'($countones(
+      tx_cancel_i
   ));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -223,12 +226,12 @@ module lve_ks_sched #(
   // COUNTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      us_discards_o <= '0;
+      rx_discards_o <= '0;
       for (int lane = 0; lane < PIPES; lane++) begin
         issued_o[lane] <= '0;
       end
     end else begin
-      us_discards_o <= us_discards_o + STAT_W'($countones(discard_q));
+      rx_discards_o <= rx_discards_o + STAT_W'($countones(discard_q));
       for (int lane = 0; lane < PIPES; lane++) begin
         issued_o[lane] <= issued_o[lane] + STAT_W'(pipe_valid_o[lane]);
       end
@@ -237,9 +240,9 @@ module lve_ks_sched #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [NPD-1:0] ds_mask;
-  for (genvar pd = 0; pd < NPD; pd++) begin : g_ds_mask
-    assign ds_mask[pd] = (pd % 2) == 0;
+  logic [NPD-1:0] tx_mask;
+  for (genvar pd = 0; pd < NPD; pd++) begin : g_tx_mask
+    assign tx_mask[pd] = (pd % 2) == int'(TX_DIR);
   end
 
   grant_limit_a :
@@ -248,8 +251,8 @@ module lve_ks_sched #(
   grant_or_discard_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_q & discard_q) == '0);
 
-  no_ds_discard_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (discard_q & ds_mask) == '0);
+  no_tx_discard_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (discard_q & tx_mask) == '0);
 
   held_grants_nothing_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(hold_i) |-> pipe_valid_o == '0);
@@ -259,9 +262,9 @@ module lve_ks_sched #(
 
   backlog_underflow_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(backlog_q) + 32'($countones(
-      ds_tick_i
-  )) >= 32'(ds_grants) + 32'($countones(
-      ds_cancel_i
+      tx_tick_i
+  )) >= 32'(tx_grants) + 32'($countones(
+      tx_cancel_i
   )));
 
   for (genvar pd = 0; pd < NPD; pd++) begin : g_queue_checks

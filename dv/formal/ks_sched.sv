@@ -1,8 +1,9 @@
-// Proof that lve_ks_sched keeps its grant limits and never discards a DS request.
+// Proof that lve_ks_sched keeps its grant limits and never discards a transmit request.
 `ifdef FORMAL
 module lve_ks_sched_formal_check
   import lve_pkg::*;
 #(
+    parameter  lve_role_e   ROLE   = ROLE_OLT,
     parameter  int unsigned PORTS  = 1,
     parameter  int unsigned PIPES  = 1,
     localparam int unsigned NPD    = 2 * PORTS,
@@ -16,15 +17,15 @@ module lve_ks_sched_formal_check
     input logic [        3:0] req_cb_i      [NPD],
     input logic [ RING_W-1:0] req_slot_i    [NPD],
     input logic [STAMP_W-1:0] req_deadline_i[NPD],
-    input logic [  PORTS-1:0] ds_tick_i,
-    input logic [  PORTS-1:0] ds_cancel_i,
+    input logic [  PORTS-1:0] tx_tick_i,
+    input logic [  PORTS-1:0] tx_cancel_i,
     input logic               hold_i,
-    input logic               watch_i,       // follow the DS request pushed in this cycle
+    input logic               watch_i,       // follow the transmit request pushed in this cycle
     input logic [PORT_W-1:0]  watch_port_i   // the port followed, held constant
 );
 
   localparam lve_cfg_t CFG = '{
-      role: ROLE_OLT,
+      role: ROLE,
       ports: PORTS,
       pipelines: PIPES,
       onus: 2,
@@ -61,7 +62,7 @@ module lve_ks_sched_formal_check
   logic [RING_W-1:0] discard_slot [NPD];
   logic              backlog_ok;
   logic [STAT_W-1:0] issued       [PIPES];
-  logic [STAT_W-1:0] us_discards;
+  logic [STAT_W-1:0] rx_discards;
 
   for (genvar pd = 0; pd < NPD; pd++) begin : g_req
     assign req[pd] = '{key: req_key_i[pd], cb: req_cb_i[pd], slot: req_slot_i[pd],
@@ -84,12 +85,12 @@ module lve_ks_sched_formal_check
       .pipe_tag_o     (pipe_tag),
       .discard_valid_o(discard_valid),
       .discard_slot_o (discard_slot),
-      .ds_tick_i      (ds_tick_i),
-      .ds_cancel_i    (ds_cancel_i),
+      .tx_tick_i      (tx_tick_i),
+      .tx_cancel_i    (tx_cancel_i),
       .backlog_ok_o   (backlog_ok),
       .hold_i         (hold_i),
       .issued_o       (issued),
-      .us_discards_o  (us_discards)
+      .rx_discards_o  (rx_discards)
   );
 
   // FOLLOWED PORT
@@ -157,13 +158,15 @@ module lve_ks_sched_formal_check
     one_lane_a : assert property (@(posedge clk_i) !rst_ni || lanes_of[pd] <= 2'd1);
   end
 
-  for (genvar port = 0; port < PORTS; port++) begin : g_ds
-    no_ds_discard_a : assert property (@(posedge clk_i) !rst_ni || !discard_valid[2*port]);
+  localparam int unsigned TX = int'(tx_dir(ROLE));
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_tx
+    no_tx_discard_a : assert property (@(posedge clk_i) !rst_ni || !discard_valid[2*port+TX]);
   end
 
-  // FOLLOWED DS REQUEST
-  // One DS request is followed from its push until its port-direction shows
-  // one more request leaving than were ahead of it.
+  // FOLLOWED TRANSMIT REQUEST
+  // One transmit request is followed from its push until its port-direction
+  // shows one more request leaving than were ahead of it.
   localparam int unsigned FILL_W = 3;
 
   logic [   PD_W-1:0] pd;
@@ -175,7 +178,7 @@ module lve_ks_sched_formal_check
   req_t               watched_q;
   logic [ FILL_W-1:0] ahead_q;
 
-  assign pd = PD_W'(2 * watch_port_q);
+  assign pd = PD_W'(2 * watch_port_q + TX);
   assign pushed = req_valid_i[pd] && req_ready[pd];
   assign left = discard_valid[pd] || lanes_of[pd] != '0;
 
@@ -215,10 +218,10 @@ module lve_ks_sched_formal_check
   end
 
   // COVER
-  ds_issued_c : cover property (@(posedge clk_i) rst_ni && watching_q && ahead_q != '0 && left
+  tx_issued_c : cover property (@(posedge clk_i) rst_ni && watching_q && ahead_q != '0 && left
       && 32'(granted) == PIPES);
 
-  ds_issued_a :
+  tx_issued_a :
   assert property (@(posedge clk_i) !rst_ni || !watching_q || ahead_q != '0 || !left || issued_here);
 
 endmodule
@@ -228,16 +231,16 @@ module lve_ks_sched_formal
 (
     input logic               clk_i,
     input logic               rst_ni,
-    input logic [STAMP_W-1:0] stamp_i       [2],
-    input logic [        1:0] req_valid_i   [2],
-    input logic [        1:0] req_key_i     [2][2],
-    input logic [        3:0] req_cb_i      [2][2],
-    input logic [ RING_W-1:0] req_slot_i    [2][2],
-    input logic [STAMP_W-1:0] req_deadline_i[2][2],
-    input logic               ds_tick_i     [2],
-    input logic               ds_cancel_i   [2],
-    input logic               hold_i        [2],
-    input logic               watch_i       [2]
+    input logic [STAMP_W-1:0] stamp_i       [3],
+    input logic [        1:0] req_valid_i   [3],
+    input logic [        1:0] req_key_i     [3][2],
+    input logic [        3:0] req_cb_i      [3][2],
+    input logic [ RING_W-1:0] req_slot_i    [3][2],
+    input logic [STAMP_W-1:0] req_deadline_i[3][2],
+    input logic               tx_tick_i     [3],
+    input logic               tx_cancel_i   [3],
+    input logic               hold_i        [3],
+    input logic               watch_i       [3]
 );
 
   // RESET
@@ -249,13 +252,14 @@ module lve_ks_sched_formal
     if (!started_q) assume (!rst_ni);
   end
 
-  // PIPELINE COUNTS
+  // PIPELINE COUNTS AND ROLES
   // One pipeline makes the grant limit bite, two let a port-direction
-  // reach a second lane.
-  for (genvar i = 0; i < 2; i++) begin : g_pipes
+  // reach a second lane. The ONU transmits on US.
+  for (genvar i = 0; i < 3; i++) begin : g_checks
     lve_ks_sched_formal_check #(
+        .ROLE ((i == 2) ? ROLE_ONU : ROLE_OLT),
         .PORTS(1),
-        .PIPES(i + 1)
+        .PIPES((i == 1) ? 2 : 1)
     ) u_check (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
@@ -265,8 +269,8 @@ module lve_ks_sched_formal
         .req_cb_i      (req_cb_i[i]),
         .req_slot_i    (req_slot_i[i]),
         .req_deadline_i(req_deadline_i[i]),
-        .ds_tick_i     (ds_tick_i[i]),
-        .ds_cancel_i   (ds_cancel_i[i]),
+        .tx_tick_i     (tx_tick_i[i]),
+        .tx_cancel_i   (tx_cancel_i[i]),
         .hold_i        (hold_i[i]),
         .watch_i       (watch_i[i]),
         .watch_port_i  (1'b0)
@@ -278,7 +282,7 @@ endmodule
 
 // SIMULATION TWIN
 // The same properties as concurrent assertions, bound into every instance.
-// Each DS queue follows the request pushed while no other is followed.
+// Each transmit queue follows the request pushed while no other is followed.
 module lve_ks_sched_sva
   import lve_pkg::*;
 #(
@@ -288,6 +292,7 @@ module lve_ks_sched_sva
     parameter int unsigned PIPES = 1,
     parameter int unsigned FILL_W = 2,
     parameter int unsigned PIPE_W = 1,
+    parameter int unsigned TX = 0,
     localparam int unsigned NPD = 2 * PORTS
 ) (
     input logic               clk_i,
@@ -325,8 +330,8 @@ module lve_ks_sched_sva
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lanes));
   end
 
-  for (genvar port = 0; port < PORTS; port++) begin : g_ds
-    localparam int unsigned PD = 2 * port;
+  for (genvar port = 0; port < PORTS; port++) begin : g_tx
+    localparam int unsigned PD = 2 * port + TX;
 
     logic              watching_q;
     req_t              watched_q;
@@ -358,10 +363,10 @@ module lve_ks_sched_sva
       end
     end
 
-    no_ds_discard_a :
+    no_tx_discard_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !discard_valid_o[PD]);
 
-    ds_issued_a :
+    tx_issued_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       watching_q && ahead_q == '0 && left |-> issued);
   end
@@ -372,7 +377,8 @@ bind lve_ks_sched lve_ks_sched_sva #(
     .PORTS (CFG.ports),
     .PIPES (PIPES),
     .FILL_W(FILL_W),
-    .PIPE_W(PIPE_W)
+    .PIPE_W(PIPE_W),
+    .TX    (int'(TX_DIR))
 ) u_sva (
     .*
 );

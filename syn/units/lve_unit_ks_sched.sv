@@ -18,12 +18,12 @@ module lve_unit_ks_sched
     output lve_ks_tag_t [    PIPES-1:0]              pipe_tag_o,
     output logic        [      NPD-1:0]              discard_valid_o,
     output logic        [      NPD-1:0][ RING_W-1:0] discard_slot_o,
-    input  logic        [CFG.ports-1:0]              ds_tick_i,
-    input  logic        [CFG.ports-1:0]              ds_cancel_i,
+    input  logic        [CFG.ports-1:0]              tx_tick_i,
+    input  logic        [CFG.ports-1:0]              tx_cancel_i,
     output logic                                     backlog_ok_o,
     input  logic                                     hold_i,
     output logic        [    PIPES-1:0][ STAT_W-1:0] issued_o,
-    output logic        [   STAT_W-1:0]              us_discards_o
+    output logic        [   STAT_W-1:0]              rx_discards_o
 );
 
   logic rst_n;
@@ -69,12 +69,12 @@ module lve_unit_ks_sched
       .pipe_tag_o     (pipe_tag),
       .discard_valid_o(discard_valid_o),
       .discard_slot_o (discard_slot),
-      .ds_tick_i      (ds_tick_i),
-      .ds_cancel_i    (ds_cancel_i),
+      .tx_tick_i      (tx_tick_i),
+      .tx_cancel_i    (tx_cancel_i),
       .backlog_ok_o   (backlog_ok_o),
       .hold_i         (hold_i),
       .issued_o       (issued),
-      .us_discards_o  (us_discards_o)
+      .rx_discards_o  (rx_discards_o)
   );
 
 endmodule

@@ -1,3 +1,5 @@
 -F ../../../rtl/lve.f
 -F ../../../rtl/lve_macros_sim.f
+../../formal/ks_sched.sv
+lve_ks_sched_check.sv
 tb_lve_ks_sched.sv
