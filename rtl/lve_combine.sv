@@ -33,7 +33,7 @@ module lve_combine #(
 
   import lve_pkg::*;
 
-  localparam bit DOWNSTREAM = (DIR == DIR_DS);
+  localparam bit TRANSMIT = dir_is_tx(CFG.role, DIR);
   localparam int unsigned FIFO_DEPTH = cfg_fifo_depth(CFG, DIR);
   localparam int unsigned RING_DEPTH = cfg_ring_depth(CFG, DIR);
   localparam int unsigned RECORDS = cfg_records(CFG, DIR);
@@ -61,7 +61,8 @@ module lve_combine #(
   logic tready;
   logic unused_inputs;
 
-  assign tready = DOWNSTREAM ? m_tready_i : 1'b1;
+  // A receive output is never stalled, and its TREADY is tied high outside.
+  assign tready = TRANSMIT ? m_tready_i : 1'b1;
   assign unused_inputs = ^{stamp_i, dec_i.key, dec_i.fcnt, dec_i.index0, dec_i.desc};
 
   // DELAY FIFO
@@ -151,8 +152,8 @@ module lve_combine #(
   assign record_in.err = dec_i.err;
   assign record_in.desc = dec_i.desc[DESC_HEAD_W-1:0];
 
-  // The head is read by constant index, because a US FIFO of 24 entries has a
-  // pointer that could address past the end.
+  // The head is read by constant index, because a receive FIFO of 24 entries
+  // has a pointer that could address past the end.
   always_comb begin
     opens_head = 1'b0;
     owner_head = '0;
@@ -453,7 +454,19 @@ module lve_combine #(
   due_in_fifo_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) overdue_q <= fifo_count_q);
 
-  if (!DOWNSTREAM) begin : g_upstream_checks
+  if (TRANSMIT) begin : g_transmit_checks
+    // Transmit fails closed, so a faulty fragment must come decided as a
+    // drop. Contract cuts and discarded blocks belong to receive only.
+    error_dropped_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dec_valid_i && dec_i.err != ERR_NONE |-> dec_i.action == ACT_DROP);
+
+    no_contract_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i |-> !beat_i.contract);
+
+    no_discard_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !discard_valid_i);
+  end else begin : g_receive_checks
     never_held_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) overdue_q == '0);
   end

@@ -1,4 +1,5 @@
-// Proof that lve_combine sends no beat of an ACT_CRYPT fragment without its keystream block.
+// Proof that lve_combine sends no beat of an ACT_CRYPT fragment without its keystream block,
+// and none of a dropped fragment.
 `ifdef FORMAL
 module lve_combine_formal_check
   import lve_pkg::*;
@@ -20,7 +21,7 @@ module lve_combine_formal_check
     input logic                m_tready_i
 );
 
-  localparam bit DOWNSTREAM = (DIR == DIR_DS);
+  localparam bit TRANSMIT = dir_is_tx(CFG.role, DIR);
   localparam int unsigned RING_DEPTH = cfg_ring_depth(CFG, DIR);
   localparam int unsigned FIFO_DEPTH = cfg_fifo_depth(CFG, DIR);
   localparam int unsigned RING_PTR_W = $clog2(RING_DEPTH);
@@ -104,9 +105,9 @@ module lve_combine_formal_check
   // ENVIRONMENT
   // Beats come as the intake sends them: a fragment opens with an even
   // first beat, halves alternate until it ends, marks stand alone, only a
-  // US fragment is cut by a contract beat, and a beat is sent only against
-  // a FIFO credit. A block is written or discarded only in a slot that has
-  // been returned, and a DS block is never discarded.
+  // receive fragment is cut by a contract beat, and a beat is sent only
+  // against a FIFO credit. A block is written or discarded only in a slot
+  // that has been returned, and a transmit block is never discarded.
   logic       in_frag_q;
   logic       odd_next_q;
   logic [CREDIT_W-1:0] credits_used_q;
@@ -129,7 +130,7 @@ module lve_combine_formal_check
     if (rst_ni) begin
       if (beat_valid_i) begin
         assume (32'(credits_used_q) < FIFO_DEPTH);
-        assume (!beat_i.contract || (DIR == DIR_US && in_frag_q));
+        assume (!beat_i.contract || (!TRANSMIT && in_frag_q));
         if (beat_i.mark) begin
           assume (!in_frag_q);
         end else begin
@@ -142,7 +143,7 @@ module lve_combine_formal_check
         assume (!present_q[RING_PTR_W'(ks_slot_i)] && !discarded_q[RING_PTR_W'(ks_slot_i)]);
       end
       if (discard_valid_i) begin
-        assume (DIR == DIR_US && 32'(discard_slot_i) < RING_DEPTH);
+        assume (!TRANSMIT && 32'(discard_slot_i) < RING_DEPTH);
         assume (!present_q[RING_PTR_W'(discard_slot_i)]
             && !discarded_q[RING_PTR_W'(discard_slot_i)]);
         assume (!ks_valid_i || ks_slot_i != discard_slot_i);
@@ -150,15 +151,20 @@ module lve_combine_formal_check
     end
   end
 
-  // PROPERTY
+  // PROPERTIES
   logic crypt_data;
+  logic drop_sent;
 
   assign crypt_data = u_combine.s1_advance && u_combine.emit_data
       && u_combine.action == ACT_CRYPT;
+  assign drop_sent = u_combine.s1_advance && u_combine.fragment && u_combine.action == ACT_DROP
+      && u_combine.emit;
 
   crypt_keyed_a :
   assert property (@(posedge clk_i) !rst_ni || !crypt_data
       || (u_combine.beat.odd ? consumed_present_q : present_q[consume_ptr_q]));
+
+  drop_silent_a : assert property (@(posedge clk_i) !rst_ni || !drop_sent);
 
   // COVER
   crypt_sent_c : cover property (@(posedge clk_i) rst_ni && crypt_data && u_combine.beat.odd);
@@ -167,7 +173,9 @@ endmodule
 
 module lve_combine_formal
   import lve_pkg::*;
-(
+#(
+    parameter bit ONU = 1'b0
+) (
     input logic                clk_i,
     input logic                rst_ni,
     input logic          [1:0] beat_valid_i,
@@ -185,7 +193,7 @@ module lve_combine_formal
   // Smallest sizes the unit takes: two FIFO entries, ring slots and records,
   // and a latency that leaves a release delay of two cycles.
   localparam lve_cfg_t CFG = '{
-      role: ROLE_OLT,
+      role: ONU ? ROLE_ONU : ROLE_OLT,
       ports: 1,
       pipelines: 1,
       onus: 2,
@@ -214,10 +222,11 @@ module lve_combine_formal
   end
 
   // DIRECTIONS
+  // Transmit takes a free TREADY and no discards, receive the reverse.
   lve_combine_formal_check #(
       .CFG(CFG),
-      .DIR(DIR_DS)
-  ) u_ds (
+      .DIR(tx_dir(CFG.role))
+  ) u_tx (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .beat_valid_i   (beat_valid_i[0]),
@@ -234,8 +243,8 @@ module lve_combine_formal
 
   lve_combine_formal_check #(
       .CFG(CFG),
-      .DIR(DIR_US)
-  ) u_us (
+      .DIR(rx_dir(CFG.role))
+  ) u_rx (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .beat_valid_i   (beat_valid_i[1]),
@@ -268,6 +277,8 @@ module lve_combine_sva
     input logic                  ring_free_o,
     input logic                  consume,
     input logic                  s1_advance,
+    input logic                  fragment,
+    input logic                  emit,
     input logic                  emit_data,
     input lve_action_e           action,
     input lve_beat_t             beat
@@ -303,6 +314,10 @@ module lve_combine_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s1_advance && emit_data && action == ACT_CRYPT |->
       (beat.odd ? consumed_present_q : present_q[consume_ptr_q]));
+
+  drop_silent_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_advance && fragment && action == ACT_DROP |-> !emit);
 
 endmodule
 

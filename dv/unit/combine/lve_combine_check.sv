@@ -1,5 +1,6 @@
 // Random traffic and reference model for one combine unit.
 module lve_combine_check #(
+    parameter lve_pkg::lve_cfg_t CFG = lve_pkg::LVE_CFG_DEFAULT,
     parameter lve_pkg::lve_dir_e DIR = lve_pkg::DIR_DS,
     parameter int PACKETS = 3000
 ) (
@@ -12,8 +13,10 @@ module lve_combine_check #(
 
   import lve_pkg::*;
 
-  localparam lve_cfg_t CFG = LVE_CFG_DEFAULT;
-  localparam bit DOWNSTREAM = (DIR == DIR_DS);
+  localparam bit TRANSMIT = dir_is_tx(CFG.role, DIR);
+  localparam string NAME = {
+    (CFG.role == ROLE_ONU) ? "ONU " : "OLT ", (DIR == DIR_DS) ? "DS" : "US"
+  };
   localparam int FIFO_DEPTH = cfg_fifo_depth(CFG, DIR);
   localparam int RING_DEPTH = cfg_ring_depth(CFG, DIR);
   localparam int RECORDS = cfg_records(CFG, DIR);
@@ -22,7 +25,7 @@ module lve_combine_check #(
   // reach; one cycle later is not promised, two later is a miss.
   localparam int LAST_IN_TIME = INSIDE - 3;
   localparam int FIRST_LATE = INSIDE - 1;
-  // DS sink holds fall in this window of cycles, and beats due in it or
+  // Transmit sink holds fall in this window of cycles, and beats due in it or
   // shortly after are checked for order and content only.
   localparam int STALL_START = PACKETS * 5;
   localparam int STALL_STOP = PACKETS * 12;
@@ -117,11 +120,11 @@ module lve_combine_check #(
   int            held;
 
   function automatic bit exact(int due);
-    return !DOWNSTREAM || due < STALL_START || due > STALL_STOP + SETTLE;
+    return !TRANSMIT || due < STALL_START || due > STALL_STOP + SETTLE;
   endfunction
 
   task automatic fail(string what);
-    $display("%s cycle %0d: %s", DOWNSTREAM ? "DS" : "US", cycle, what);
+    $display("%s cycle %0d: %s", NAME, cycle, what);
     errors_o++;
   endtask
 
@@ -218,7 +221,7 @@ module lve_combine_check #(
     end else if (kind < 14) begin
       length_fault = 1'b1;
       cut_at = beats - 1;
-    end else if (!DOWNSTREAM && kind < 22 && beats > 1) begin
+    end else if (!TRANSMIT && kind < 22 && beats > 1) begin
       contract = 1'b1;
       cut_at   = $urandom_range(beats - 1, 1);
     end
@@ -241,8 +244,8 @@ module lve_combine_check #(
       frag_decision.err = ERR_NONE;
     end else if (kind < 80) begin
       frag_decision.action = ACT_CLEAR;
-      frag_decision.err = (!DOWNSTREAM && $urandom_range(1) == 1) ?
-          lve_err_e'($urandom_range(7, 1)) : ERR_NONE;
+      frag_decision.err = (!TRANSMIT && $urandom_range(1) == 1) ? lve_err_e'($urandom_range(7, 1)) :
+          ERR_NONE;
     end else begin
       frag_decision.action = ACT_DROP;
       frag_decision.err = lve_err_e'($urandom_range(7, 1));
@@ -318,9 +321,9 @@ module lve_combine_check #(
       logic [RING_W-1:0] slot = RING_W'(next_slot);
       next_slot = (next_slot + 1) % RING_DEPTH;
       ring_credits--;
-      choice = (!DOWNSTREAM || cycle < STALL_START - 2 * INSIDE || cycle > STALL_STOP + SETTLE)
+      choice = (!TRANSMIT || cycle < STALL_START - 2 * INSIDE || cycle > STALL_STOP + SETTLE)
           ? $urandom_range(99) : 99;
-      if (!DOWNSTREAM && choice < 3) begin
+      if (!TRANSMIT && choice < 3) begin
         at  = place(cycle + 1, cycle + 60, slot, 1'b1);
         hit = 1'b0;
         kind_counts["discarded block"]++;
@@ -380,6 +383,8 @@ module lve_combine_check #(
       event_expected.drop_bytes = LEN_W'(frag_dropped);
       stats.push_back(event_expected);
       kind_counts[frag_class.name()]++;
+      if (frag_decision.err != ERR_NONE)
+        kind_counts[(frag_decision.action==ACT_DROP)?"dropped by decision" : "flagged"]++;
     end
   endtask
 
@@ -422,7 +427,7 @@ module lve_combine_check #(
       if (ring_free) ring_credits++;
 
       // Sink readiness: long holds in the middle third, short ones later
-      if (DOWNSTREAM) begin
+      if (TRANSMIT) begin
         if (cycle >= STALL_START && cycle < STALL_STOP) begin
           if (cycle >= stall_end && $urandom_range(999) < 4)
             stall_end = cycle + $urandom_range(500, 200);
@@ -434,8 +439,13 @@ module lve_combine_check #(
         m_tready = 1'($urandom_range(1));
       end
 
+      // Fail-closed transmit: a decided error class never leaves
+      if (TRANSMIT && m_tvalid && m_tuser.desc.err
+          && m_tuser.desc.err_class inside {[ERR_HEADER : ERR_REUSE]})
+        fail($sformatf("transmit output with class %s", m_tuser.desc.err_class.name()));
+
       // Output beats
-      if (m_tvalid && (m_tready || !DOWNSTREAM)) begin
+      if (m_tvalid && (m_tready || !TRANSMIT)) begin
         if (outputs.size() == 0) begin
           fail("output beat with none expected");
         end else begin
@@ -518,7 +528,9 @@ module lve_combine_check #(
 
       if (packets >= PACKETS && planned.size() == 0 && outputs.size() == 0 && stats.size() == 0
           && deliveries.size() == 0 && discards.size() == 0) begin
-        repeat (8) begin
+        // Slots are freed in order, one a cycle, so a late block can hold
+        // back a full ring until the end.
+        repeat (RING_DEPTH + 8) begin
           @(negedge clk_i);
           beat_valid = 1'b0;
           dec_valid = 1'b0;
@@ -548,10 +560,14 @@ module lve_combine_check #(
     if (ring_credits != RING_DEPTH)
       fail($sformatf("%0d ring credits of %0d", ring_credits, RING_DEPTH));
     else checks_o++;
-    if (DOWNSTREAM && held < 1000) fail($sformatf("only %0d beats were held by the sink", held));
+    if (TRANSMIT && held < 1000) fail($sformatf("only %0d beats were held by the sink", held));
     if (!kind_counts.exists("ERR_DEADLINE")) fail("no fragment missed a keystream deadline");
-    foreach (kind_counts[name])
-    $display("%s %s: %0d", DOWNSTREAM ? "DS" : "US", name, kind_counts[name]);
+    if (!kind_counts.exists("dropped by decision")) fail("no faulty fragment was dropped");
+    if (TRANSMIT == kind_counts.exists("flagged"))
+      fail(TRANSMIT ? "a transmit fragment was flagged" : "no receive fragment was flagged");
+    if (!TRANSMIT && !kind_counts.exists("ERR_CONTRACT"))
+      fail("no receive fragment was cut for room");
+    foreach (kind_counts[name]) $display("%s %s: %0d", NAME, name, kind_counts[name]);
     done_o = 1'b1;
   end
 

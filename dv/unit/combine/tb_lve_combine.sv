@@ -1,8 +1,10 @@
-// Testbench of the DS and US combine units.
+// Testbench of the combine units of both directions in the OLT and ONU roles.
 module tb_lve_combine;
 
+  import lve_pkg::*;
+
   localparam int PERIOD = 4;
-  localparam int UNITS = 2;
+  localparam int UNITS = 4;
 
   logic             clk;
   logic             rst_n;
@@ -24,25 +26,19 @@ module tb_lve_combine;
   end
 
   // UNITS
-  lve_combine_check #(
-      .DIR(lve_pkg::DIR_DS)
-  ) u_downstream (
-      .clk_i   (clk),
-      .rst_ni  (rst_n),
-      .done_o  (done[0]),
-      .errors_o(errors[0]),
-      .checks_o(checks[0])
-  );
-
-  lve_combine_check #(
-      .DIR(lve_pkg::DIR_US)
-  ) u_upstream (
-      .clk_i   (clk),
-      .rst_ni  (rst_n),
-      .done_o  (done[1]),
-      .errors_o(errors[1]),
-      .checks_o(checks[1])
-  );
+  // Unit u is direction u % 2 of the OLT for u < 2 and of the ONU after.
+  for (genvar unit = 0; unit < UNITS; unit++) begin : g_units
+    lve_combine_check #(
+        .CFG((unit < 2) ? LVE_CFG_DEFAULT : LVE_CFG_ONU),
+        .DIR(lve_dir_e'(unit % 2))
+    ) u_check (
+        .clk_i   (clk),
+        .rst_ni  (rst_n),
+        .done_o  (done[unit]),
+        .errors_o(errors[unit]),
+        .checks_o(checks[unit])
+    );
+  end
 
   // SUMMARY
   initial begin
@@ -50,8 +46,12 @@ module tb_lve_combine;
     int failed;
     wait (&done);
     @(posedge clk);
-    passed = checks[0] + checks[1];
-    failed = errors[0] + errors[1];
+    passed = 0;
+    failed = 0;
+    for (int unit = 0; unit < UNITS; unit++) begin
+      passed += checks[unit];
+      failed += errors[unit];
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "combine test failed");
     $finish;
