@@ -170,6 +170,12 @@ module lve_cb_gen #(
 
   slot_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(slot_q) < RING_DEPTH);
+
+  // Both roles put the line direction into the counter block, so that DS and
+  // US never share a keystream block under one key.
+  line_direction_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_o |-> req_o.cb[BLOCK_W-1] == DIR);
 `endif
 
 endmodule
