@@ -24,7 +24,7 @@ module lve_apb_regs
     input  logic                              zeroizing_i,
     output logic            [FRAME_LEN_W-1:0] frame_len_ds_o,
     output logic            [FRAME_LEN_W-1:0] frame_len_us_o,
-    output logic            [NUM_CLASSES-1:0] us_policy_o,
+    output logic            [NUM_CLASSES-1:0] rx_policy_o,
     output logic            [  CFG.ports-1:0] cmd_valid_o,
     output lve_cmd_t                          cmd_o,
     input  logic            [  CFG.ports-1:0] cmd_ready_i,
@@ -54,7 +54,7 @@ module lve_apb_regs
   localparam logic [11:0] ADDR_FRAME_LEN_DS = 12'h010;
   localparam logic [11:0] ADDR_FRAME_LEN_US = 12'h014;
   localparam logic [11:0] ADDR_GRACE = 12'h018;
-  localparam logic [11:0] ADDR_US_POLICY = 12'h01C;
+  localparam logic [11:0] ADDR_RX_POLICY = 12'h01C;
   localparam logic [11:0] ADDR_IRQ_STATUS = 12'h020;
   localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h024;
   localparam logic [11:0] ADDR_CMD = 12'h030;
@@ -218,7 +218,7 @@ module lve_apb_regs
     unique case (paddr_i)
       ADDR_ID: read_data = ID_VALUE;
       ADDR_VERSION: read_data = VERSION_VALUE;
-      ADDR_CONFIG: read_data = {24'd0, 4'(CFG.pipelines), 4'(CFG.ports)};
+      ADDR_CONFIG: read_data = {23'd0, CFG.role == ROLE_ONU, 4'(CFG.pipelines), 4'(CFG.ports)};
       ADDR_STATUS:
       read_data = {27'd0, zeroizing_i, cmd_busy_q, selftest_fail_i, selftest_done_i, ready_i};
       ADDR_FRAME_LEN_DS: begin
@@ -233,7 +233,7 @@ module lve_apb_regs
         read_data = 32'(grace_q);
         writable  = 1'b1;
       end
-      ADDR_US_POLICY: begin
+      ADDR_RX_POLICY: begin
         read_data[POLICY_HI:POLICY_LO] = policy_q;
         writable = 1'b1;
       end
@@ -344,7 +344,7 @@ module lve_apb_regs
         ADDR_FRAME_LEN_DS: frame_len_ds_q <= pwdata_i[FRAME_LEN_W-1:0];
         ADDR_FRAME_LEN_US: frame_len_us_q <= pwdata_i[FRAME_LEN_W-1:0];
         ADDR_GRACE:        grace_q <= pwdata_i[GRACE_W-1:0];
-        ADDR_US_POLICY:    policy_q <= pwdata_i[POLICY_HI:POLICY_LO];
+        ADDR_RX_POLICY:    policy_q <= pwdata_i[POLICY_HI:POLICY_LO];
         ADDR_IRQ_ENABLE:   irq_enable_q <= pwdata_i[IRQ_W-1:1];
         ADDR_CMD_PORT_ID:  arg_port_id_q <= pwdata_i[PORT_ID_W-1:0];
         ADDR_CMD_ENTRY: begin
@@ -365,8 +365,8 @@ module lve_apb_regs
   assign frame_len_us_o = frame_len_us_q;
 
   always_comb begin
-    us_policy_o = '0;
-    us_policy_o[POLICY_HI:POLICY_LO] = policy_q;
+    rx_policy_o = '0;
+    rx_policy_o[POLICY_HI:POLICY_LO] = policy_q;
   end
 
   // ECC SETTINGS
@@ -432,6 +432,7 @@ module lve_apb_regs
   // COMMAND START
   lve_cmd_op_e start_op;
   logic [PORT_SEL_W-1:0] start_port;
+  logic start_names_onu;
   logic start_bad;
   logic cmd_start;
   logic rsp_hit;
@@ -440,8 +441,14 @@ module lve_apb_regs
 
   assign start_op = lve_cmd_op_e'(pwdata_i[3:0]);
   assign start_port = pwdata_i[10:8];
+  assign start_names_onu = (start_op == CMD_CLS_INSERT) || (start_op == CMD_CLS_MODIFY)
+                         || (start_op == CMD_KEY_LOAD) || (start_op == CMD_ANNOUNCE);
+
+  // A build with fewer ONUs than the field can name refuses the others. The
+  // broadcast context keeps its own address, the broadcast bit.
   assign start_bad = (32'(start_port) >= CFG.ports) || (start_op == CMD_NOP)
-                   || (32'(start_op) > 32'(CMD_ZEROIZE));
+                   || (32'(start_op) > 32'(CMD_ZEROIZE))
+                   || (start_names_onu && !arg_bcast_q && (32'(arg_onu_q) >= CFG.onus));
   assign cmd_start = write_ok && cmd_hit;
 
   always_comb begin
