@@ -110,8 +110,8 @@ module lve_top
   logic          [    BLOCK_W-1:0] ks                 [  NPD];
 
   // SIGNALS PER PORT
-  logic          [      PORTS-1:0] ds_tick;
-  logic          [      PORTS-1:0] ds_cancel;
+  logic          [      PORTS-1:0] tx_tick;
+  logic          [      PORTS-1:0] tx_cancel;
   logic          [      PORTS-1:0] cmd_valid;
   logic          [      PORTS-1:0] cmd_ready;
   lve_cmd_t                        cmd;
@@ -126,7 +126,7 @@ module lve_top
   logic                            selftest_fail;
   logic          [FRAME_LEN_W-1:0] frame_len_ds;
   logic          [FRAME_LEN_W-1:0] frame_len_us;
-  logic          [NUM_CLASSES-1:0] us_policy;
+  logic          [NUM_CLASSES-1:0] rx_policy;
   logic                            backlog_ok;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -141,6 +141,7 @@ module lve_top
   for (genvar port = 0; port < PORTS; port++) begin : g_stream
     localparam int unsigned DS = 2 * port + int'(DIR_DS);
     localparam int unsigned US = 2 * port + int'(DIR_US);
+    localparam int unsigned TX = 2 * port + int'(tx_dir(CFG.role));
 
     assign in_tvalid[DS]       = s_ds_tvalid_i[port];
     assign in_tdata[DS]        = s_ds_tdata_i[port];
@@ -170,8 +171,8 @@ module lve_top
     assign m_us_tlast_o[port]  = out_tlast[US];
     assign m_us_tuser_o[port]  = out_tuser[US];
 
-    assign ds_tick[port]       = tick_valid[DS];
-    assign ds_cancel[port]     = ring_cancel[DS];
+    assign tx_tick[port]       = tick_valid[TX];
+    assign tx_cancel[port]     = ring_cancel[TX];
   end
 
   // PORT-DIRECTION DATAPATH
@@ -286,7 +287,7 @@ module lve_top
         .cmd_ready_o   (cmd_ready[port]),
         .rsp_valid_o   (rsp_valid[port]),
         .rsp_o         (rsp[port]),
-        .us_policy_i   (us_policy),
+        .rx_policy_i   (rx_policy),
         .ds_dec_valid_o(dec_valid[DS]),
         .ds_dec_o      (dec[DS]),
         .us_dec_valid_o(dec_valid[US]),
@@ -309,7 +310,7 @@ module lve_top
   lve_ks_tag_t               sched_tag   [PIPES];
   logic        [ STAT_W-1:0] issued      [PIPES];
   logic                      sched_hold;
-  logic        [ STAT_W-1:0] us_discards;
+  logic        [ STAT_W-1:0] rx_discards;
 
   lve_ks_sched #(
       .CFG(CFG)
@@ -326,18 +327,18 @@ module lve_top
       .pipe_tag_o     (sched_tag),
       .discard_valid_o(discard_valid),
       .discard_slot_o (discard_slot),
-      .ds_tick_i      (ds_tick),
-      .ds_cancel_i    (ds_cancel),
+      .tx_tick_i      (tx_tick),
+      .tx_cancel_i    (tx_cancel),
       .backlog_ok_o   (backlog_ok),
       .hold_i         (sched_hold),
       .issued_o       (issued),
-      .us_discards_o  (us_discards)
+      .rx_discards_o  (rx_discards)
   );
 
-  // US discards are reported per slot to the combine units, so the running total is not read.
-  logic unused_us_discards;
+  // Receive discards are reported per slot to the combine units, so the running total is not read.
+  logic unused_rx_discards;
 
-  assign unused_us_discards = ^us_discards;
+  assign unused_rx_discards = ^rx_discards;
 
   // SELF-TEST MULTIPLEXER AND PIPELINES
   logic                      kat_valid;
@@ -459,7 +460,7 @@ module lve_top
       .zeroizing_i    (zeroizing != '0),
       .frame_len_ds_o (frame_len_ds),
       .frame_len_us_o (frame_len_us),
-      .us_policy_o    (us_policy),
+      .rx_policy_o    (rx_policy),
       .cmd_valid_o    (cmd_valid),
       .cmd_o          (cmd),
       .cmd_ready_i    (cmd_ready),
@@ -488,9 +489,21 @@ module lve_top
     assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(route_hit[pd]));
   end
 
-  for (genvar port = 0; port < PORTS; port++) begin : g_us_ready_checks
-    us_intake_never_stalls_a :
-    assert property (@(posedge clk_i) disable iff (!rst_n) in_tready[2*port+int'(DIR_US)]);
+  for (genvar port = 0; port < PORTS; port++) begin : g_rx_ready_checks
+    localparam int unsigned RX = 2 * port + int'(rx_dir(CFG.role));
+
+    logic rx_out_tready;
+
+    assign rx_out_tready = (rx_dir(CFG.role) == DIR_DS) ? m_ds_tready_i[port] : m_us_tready_i[port];
+
+    // The receive TREADY is the synchronized reset, so the reset is sampled
+    // too, or the release edge would see the TREADY of the cycle before.
+    rx_intake_never_stalls_a :
+    assert property (@(posedge clk_i) disable iff (!rst_n) rst_n |-> in_tready[RX]);
+
+    // The receive output cannot be held, so its sink must keep TREADY high.
+    rx_output_tready_tied_a :
+    assert property (@(posedge clk_i) disable iff (!rst_n) rx_out_tready);
   end
 
   for (genvar pipe = 0; pipe < PIPES; pipe++) begin : g_mux_checks
@@ -505,8 +518,12 @@ module lve_top
   not_ready_without_selftest_a :
   assert property (@(posedge clk_i) disable iff (!rst_n) engine_ready_q |-> selftest_done && !selftest_fail);
 
-  ds_idle_until_ready_a :
-  assert property (@(posedge clk_i) disable iff (!rst_n) !engine_ready_q |-> s_ds_tready_o == '0);
+  for (genvar port = 0; port < PORTS; port++) begin : g_tx_ready_checks
+    localparam int unsigned TX = 2 * port + int'(tx_dir(CFG.role));
+
+    tx_idle_until_ready_a :
+    assert property (@(posedge clk_i) disable iff (!rst_n) !engine_ready_q |-> !in_tready[TX]);
+  end
 
   stamp_free_running_a :
   assert property (@(posedge clk_i) disable iff (!rst_n) rst_n |=> stamp_q == $past(

@@ -27,11 +27,13 @@ module lve_gate_reset_tb;
   logic [P-1:0]                    m_ds_tlast;
   logic [P-1:0][TUSER_W-1:0]       m_ds_tuser;
   logic [P-1:0]                    s_us_tvalid;
+  logic [P-1:0]                    s_us_tready;
   logic [P-1:0][DATA_W-1:0]        s_us_tdata;
   logic [P-1:0][KEEP_W-1:0]        s_us_tkeep;
   logic [P-1:0]                    s_us_tlast;
   logic [P-1:0][TUSER_W-1:0]       s_us_tuser;
   logic [P-1:0]                    m_us_tvalid;
+  logic [P-1:0]                    m_us_tready;
   logic [P-1:0][DATA_W-1:0]        m_us_tdata;
   logic [P-1:0][KEEP_W-1:0]        m_us_tkeep;
   logic [P-1:0]                    m_us_tlast;
@@ -82,11 +84,13 @@ module lve_gate_reset_tb;
     .m_ds_tlast_o (m_ds_tlast),
     .m_ds_tuser_o (m_ds_tuser),
     .s_us_tvalid_i(s_us_tvalid),
+    .s_us_tready_o(s_us_tready),
     .s_us_tdata_i (s_us_tdata),
     .s_us_tkeep_i (s_us_tkeep),
     .s_us_tlast_i (s_us_tlast),
     .s_us_tuser_i (s_us_tuser),
     .m_us_tvalid_o(m_us_tvalid),
+    .m_us_tready_i(m_us_tready),
     .m_us_tdata_o (m_us_tdata),
     .m_us_tkeep_o (m_us_tkeep),
     .m_us_tlast_o (m_us_tlast),
@@ -126,12 +130,14 @@ module lve_gate_reset_tb;
   always @(negedge clk) begin
     if (armed && (in_reset || release_edges < SYNC_CYCLES)) begin
       check(s_ds_tready === '0, "s_ds_tready_o", $sformatf("is %b, not low", s_ds_tready));
+      check(s_us_tready === '0, "s_us_tready_o", $sformatf("is %b, not low", s_us_tready));
       check(m_ds_tvalid === '0, "m_ds_tvalid_o", $sformatf("is %b, not low", m_ds_tvalid));
       check(m_us_tvalid === '0, "m_us_tvalid_o", $sformatf("is %b, not low", m_us_tvalid));
       check(pready === 1'b0, "pready_o", $sformatf("is %b, not low", pready));
     end
     if (armed && !in_reset) begin
       check(!$isunknown(s_ds_tready), "s_ds_tready_o", $sformatf("is %b", s_ds_tready));
+      check(!$isunknown(s_us_tready), "s_us_tready_o", $sformatf("is %b", s_us_tready));
       check(!$isunknown(m_ds_tvalid), "m_ds_tvalid_o", $sformatf("is %b", m_ds_tvalid));
       check(!$isunknown(m_ds_tlast), "m_ds_tlast_o", $sformatf("is %b", m_ds_tlast));
       check(!$isunknown(m_us_tvalid), "m_us_tvalid_o", $sformatf("is %b", m_us_tvalid));
@@ -180,6 +186,7 @@ module lve_gate_reset_tb;
     s_us_tkeep = '0;
     s_us_tlast = '0;
     s_us_tuser = '0;
+    m_us_tready = '1;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -219,6 +226,7 @@ module lve_gate_reset_tb;
     end
     check(ready, "STATUS", $sformatf("not ready %0d cycles after release", run_cycles));
     check(s_ds_tready === '1, "s_ds_tready_o", $sformatf("is %b after ready", s_ds_tready));
+    check(s_us_tready === '1, "s_us_tready_o", $sformatf("is %b after ready", s_us_tready));
 
     foreach (failures[name]) $display("%s: %0d failed checks", name, failures[name]);
     $display("%0d passed, %0d failed", checks - errors, errors);
