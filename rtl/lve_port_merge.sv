@@ -30,6 +30,7 @@ module lve_port_merge #(
   localparam int unsigned CMD_WAIT = 8;
   localparam int unsigned WAIT_W = $clog2(CMD_WAIT + 1);
   localparam int unsigned COUNT_W = $clog2(CFG.op_queue_depth + 1);
+  localparam lve_dir_e RX = rx_dir(CFG.role);
 
   // OP QUEUES
   logic ds_full;
@@ -104,11 +105,22 @@ module lve_port_merge #(
   end
 
   // ARBITRATION
-  // Repairs and scrub reads take only a slot that no op or command wants,
-  // and never age.
+  // Receive goes first, because the line paces it and it cannot be held
+  // off. Repairs and scrub reads take only a slot that no op or command
+  // wants, and never age.
+  logic rx_empty;
+  logic tx_empty;
+  logic rx_pop;
+  logic tx_pop;
+
+  assign rx_empty     = (RX == DIR_US) ? us_empty : ds_empty;
+  assign tx_empty     = (RX == DIR_US) ? ds_empty : us_empty;
+
   assign cmd_ready_o  = open && cmd_open_i && cmd_valid_i && (urgent || (us_empty && ds_empty));
-  assign us_op_pop_o  = open && !us_empty && !cmd_ready_o;
-  assign ds_op_pop_o  = open && us_empty && !ds_empty && !cmd_ready_o;
+  assign rx_pop       = open && !rx_empty && !cmd_ready_o;
+  assign tx_pop       = open && rx_empty && !tx_empty && !cmd_ready_o;
+  assign us_op_pop_o  = (RX == DIR_US) ? rx_pop : tx_pop;
+  assign ds_op_pop_o  = (RX == DIR_US) ? tx_pop : rx_pop;
 
   assign idle         = bubble_q == '0 && us_empty && ds_empty && !cmd_valid_i;
   assign out_repair_o = idle && repair_valid_i;
@@ -150,6 +162,16 @@ module lve_port_merge #(
     cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(
       cmd_op_i
   ));
+
+  receive_first_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tx_pop |-> rx_empty);
+
+  receive_taken_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    open && !rx_empty && !cmd_ready_o |-> rx_pop);
+
+  transmit_waits_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) open && !rx_empty && !tx_empty);
 
   queues_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
