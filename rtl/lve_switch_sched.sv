@@ -27,12 +27,12 @@ module lve_switch_sched #(
     input logic [1:0] slot_valid_i,  // slots A and B of the context
     input logic [1:0] slot_fresh_i,
     input logic [1:0] slot_poisoned_i,
-    output logic ds_active_o,
-    output logic us_active_o,
-    output logic us_window_o,
+    output logic tx_active_o,
+    output logic rx_active_o,
+    output logic rx_window_o,  // the old receive slot is accepted
     output lve_pkg::lve_result_e result_o,
     output logic load_ok_o,
-    output logic stale_o,  // the old DS slot loses its fresh bit
+    output logic stale_o,  // the old transmit slot loses its fresh bit
     output logic stale_slot_o,
     // clearing sweep
     input logic sweep_i,
@@ -41,13 +41,16 @@ module lve_switch_sched #(
 
   import lve_pkg::*;
 
+  localparam lve_dir_e TX = tx_dir(CFG.role);
+  localparam lve_dir_e RX = rx_dir(CFG.role);
+  localparam int unsigned ADDR_W = (CFG.onus > 1) ? $clog2(CFG.onus) : 1;
+
+  // Active slots and taken bits are indexed by line direction, DS in bit 0.
   typedef struct packed {
-    logic              ds_active;
-    logic              us_active;
+    logic [1:0]        active;
     logic              switch_valid;
     logic              target;
-    logic              ds_taken;
-    logic              us_taken;
+    logic [1:0]        taken;
     logic [FCNT_W-1:0] first;         // switch frame F
     logic [FCNT_W-1:0] last;          // F + grace
   } context_t;
@@ -81,10 +84,10 @@ module lve_switch_sched #(
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .rd_en_i  (rd_en_i && !rd_bcast_i),
-      .rd_addr_i(rd_onu_i),
+      .rd_addr_i(ADDR_W'(rd_onu_i)),
       .rd_data_o(ram_rd_data),
       .wr_en_i  (pend_q.en && !pend_q.bcast),
-      .wr_addr_i(pend_q.onu),
+      .wr_addr_i(ADDR_W'(pend_q.onu)),
       .wr_data_i(pend_q.data)
   );
 
@@ -140,7 +143,7 @@ module lve_switch_sched #(
   logic frag_due;
   logic frag_in_window;
   logic [1:0] count_due;
-  logic us_count_in_window;
+  logic rx_count_in_window;
   logic [1:0] count_past;
 
   assign frag_due       = fcnt_i >= current.first;
@@ -151,43 +154,36 @@ module lve_switch_sched #(
     assign count_past[d] = count_valid_i[d] && (frame_i <= count_i[d]);
   end
 
-  assign us_count_in_window = count_due[DIR_US] && (count_i[DIR_US] <= current.last);
+  assign rx_count_in_window = count_due[RX] && (count_i[RX] <= current.last);
 
   // TAKES
   logic lazy;
-  logic ds_take;
-  logic us_take;
+  logic [1:0] take;
   context_t taken;
 
   assign lazy = load_i || announce_i;
 
   always_comb begin
-    ds_take = current.switch_valid && !current.ds_taken;
-    us_take = current.switch_valid && !current.us_taken;
-    if (lazy) begin
-      ds_take = ds_take && count_due[DIR_DS];
-      us_take = us_take && count_due[DIR_US];
-    end else begin
-      ds_take = ds_take && frag_i && (dir_i == DIR_DS) && frag_due;
-      us_take = us_take && frag_i && (dir_i == DIR_US) && frag_due;
-    end
-
     taken = current;
-    if (ds_take) begin
-      taken.ds_active = current.target;
-      taken.ds_taken  = 1'b1;
-    end
-    if (us_take) begin
-      taken.us_active = current.target;
-      taken.us_taken  = 1'b1;
+    for (int d = 0; d < 2; d++) begin
+      take[d] = current.switch_valid && !current.taken[d];
+      if (lazy) begin
+        take[d] = take[d] && count_due[d];
+      end else begin
+        take[d] = take[d] && frag_i && (dir_i == lve_dir_e'(d)) && frag_due;
+      end
+      if (take[d]) begin
+        taken.active[d] = current.target;
+        taken.taken[d]  = 1'b1;
+      end
     end
   end
 
-  assign ds_active_o  = taken.ds_active;
-  assign us_active_o  = taken.us_active;
-  assign us_window_o  = taken.switch_valid && taken.us_taken && frag_in_window;
-  assign stale_o      = ds_take && !clear_i;
-  assign stale_slot_o = current.ds_active;
+  assign tx_active_o  = taken.active[TX];
+  assign rx_active_o  = taken.active[RX];
+  assign rx_window_o  = taken.switch_valid && taken.taken[RX] && frag_in_window;
+  assign stale_o      = take[TX] && !clear_i;
+  assign stale_slot_o = current.active[TX];
 
   // KEY LOAD AND ANNOUNCEMENT CHECKS
   // A poisoned slot counts as loaded for the refusals of a key load, except
@@ -200,11 +196,11 @@ module lve_switch_sched #(
   logic untaken_target;
   logic announce_ok;
 
-  assign grace_open     = taken.switch_valid && taken.us_taken && us_count_in_window;
-  assign slot_active    = (slot_i == taken.ds_active) || (slot_i == taken.us_active);
+  assign grace_open     = taken.switch_valid && taken.taken[RX] && rx_count_in_window;
+  assign slot_active    = (slot_i == taken.active[DIR_DS]) || (slot_i == taken.active[DIR_US]);
   assign slot_loaded    = slot_valid_i[slot_i] || slot_poisoned_i[slot_i];
-  assign slot_fresh     = slot_fresh_i[slot_i] && !(ds_take && slot_i == current.ds_active);
-  assign untaken_target = !taken.ds_taken && !taken.us_taken;
+  assign slot_fresh     = slot_fresh_i[slot_i] && !(take[TX] && slot_i == current.active[TX]);
+  assign untaken_target = taken.taken == '0;
 
   always_comb begin
     result_o = RES_OK;
@@ -214,15 +210,15 @@ module lve_switch_sched #(
       if (slot_loaded && slot_active) begin
         result_o = RES_KEY_IN_USE;
       end else if (taken.switch_valid && taken.target == slot_i
-                   && !(taken.ds_taken && taken.us_taken)
+                   && taken.taken != 2'b11
                    && !(slot_poisoned_i[slot_i] && untaken_target)) begin
         result_o = RES_KEY_PENDING;
-      end else if (grace_open && slot_i != taken.us_active) begin
+      end else if (grace_open && slot_i != taken.active[RX]) begin
         result_o = RES_KEY_GRACE;
       end
     end else if (count_past != '0) begin
       result_o = RES_SW_PAST;
-    end else if (taken.switch_valid && (taken.ds_taken != taken.us_taken)) begin
+    end else if (taken.switch_valid && (taken.taken[DIR_DS] != taken.taken[DIR_US])) begin
       result_o = RES_SW_HALF;
     end else if (grace_open) begin
       result_o = RES_SW_GRACE;
@@ -251,10 +247,9 @@ module lve_switch_sched #(
       write_d.data.target       = slot_i;
       write_d.data.first        = frame_i;
       write_d.data.last         = end_i;
-      write_d.data.ds_taken     = 1'b0;
-      write_d.data.us_taken     = 1'b0;
+      write_d.data.taken        = '0;
     end
-    write_d.en = !clear_i && (ds_take || us_take || announce_ok);
+    write_d.en = !clear_i && (take != '0 || announce_ok);
     if (sweep_i) begin
       write_d     = '0;
       write_d.en  = 1'b1;
@@ -273,11 +268,11 @@ module lve_switch_sched #(
 
   taken_needs_record_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (frag_i || lazy) && !clear_i |-> current.switch_valid || !(current.ds_taken || current.us_taken));
+    (frag_i || lazy) && !clear_i |-> current.switch_valid || current.taken == '0);
 
   target_not_active_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    announce_ok |-> slot_i != taken.ds_active && slot_i != taken.us_active);
+    announce_ok |-> slot_i != taken.active[DIR_DS] && slot_i != taken.active[DIR_US]);
 
   poisoned_not_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -290,6 +285,28 @@ module lve_switch_sched #(
   poisoned_in_use_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     load_i && result_o == RES_KEY_IN_USE && slot_poisoned_i[slot_i]);
+
+  // Roles
+  onu_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rd_en_i && !rd_bcast_i |-> 32'(rd_onu_i) < CFG.onus)
+    and (sweep_i |-> 32'(sweep_row_i) < CFG.onus));
+
+  stale_by_transmit_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stale_o |-> current.switch_valid && !current.taken[TX] && taken.taken[TX]);
+
+  window_by_receive_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rx_window_o |-> taken.taken[RX] && fcnt_i >= taken.first && fcnt_i <= taken.last);
+
+  grace_refusal_by_receive_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    result_o inside {RES_KEY_GRACE, RES_SW_GRACE} |-> taken.taken[RX] && count_valid_i[RX]
+      && count_i[RX] >= taken.first && count_i[RX] <= taken.last);
+
+  transmit_lazy_take_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) lazy && stale_o);
 `endif
 
 endmodule
