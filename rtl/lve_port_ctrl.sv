@@ -15,7 +15,7 @@ module lve_port_ctrl #(
     output logic cmd_ready_o,
     output logic rsp_valid_o,
     output lve_pkg::lve_cmd_rsp_t rsp_o,
-    input logic [lve_pkg::NUM_CLASSES-1:0] us_policy_i,  // 1 drops, 0 flags and passes
+    input logic [lve_pkg::NUM_CLASSES-1:0] rx_policy_i,  // 1 drops, 0 flags and passes
     output logic ds_dec_valid_o,
     output lve_pkg::lve_decision_t ds_dec_o,
     output logic us_dec_valid_o,
@@ -38,6 +38,8 @@ module lve_port_ctrl #(
   localparam int unsigned CLS_STAGES = CLS_LATENCY;
   localparam int unsigned BLOCK_SHIFT = 4;  // 16 bytes a block
   localparam int unsigned INDEX_SHIFT = 3;  // block index counts 8-byte words
+  localparam lve_dir_e TX = tx_dir(CFG.role);
+  localparam lve_dir_e RX = rx_dir(CFG.role);
 
   // Command arguments kept while it is in flight
   typedef struct packed {
@@ -48,6 +50,7 @@ module lve_port_ctrl #(
     logic [KEY_W-1:0]   key;
     logic [FCNT_W-1:0]  frame;
     logic [GRACE_W-1:0] grace;
+    logic               bad;    // names a unicast ONU that the build does not have
   } held_cmd_t;
 
   typedef struct packed {
@@ -164,10 +167,19 @@ module lve_port_ctrl #(
       .out_op_o      (merge_op)
   );
 
+  // Insert, modify, key load and announce name a context. A unicast ONU that
+  // the build does not have ends the command with bad argument, and it then
+  // reaches neither the classifier nor the switch scheduler.
+  logic cmd_bad;
+
+  assign cmd_bad = (cmd_i.op inside {CMD_CLS_INSERT, CMD_CLS_MODIFY, CMD_KEY_LOAD, CMD_ANNOUNCE})
+      && !cmd_i.bcast && (32'(cmd_i.onu) >= CFG.onus);
+
   // One command is in flight at a time, so its arguments stay in cmd_q and
   // only a marker travels down the pipeline.
   always_ff @(posedge clk_i) begin
     if (cmd_ready_o) begin
+      cmd_q.bad   <= cmd_bad;
       cmd_q.op    <= cmd_i.op;
       cmd_q.onu   <= cmd_i.onu;
       cmd_q.bcast <= cmd_i.bcast;
@@ -200,7 +212,7 @@ module lve_port_ctrl #(
       cls_req_entry.onu     = cmd_i.onu;
       cls_req_entry.bcast   = cmd_i.bcast;
       cls_req_entry.encrypt = cmd_i.encrypt;
-      cls_req_valid         = 1'b1;
+      cls_req_valid         = !cmd_bad;
       case (cmd_i.op)
         CMD_CLS_INSERT: cls_req_op = CLS_INSERT;
         CMD_CLS_DELETE: cls_req_op = CLS_DELETE;
@@ -232,7 +244,7 @@ module lve_port_ctrl #(
       .req_op_i      (cls_req_op),
       .req_port_id_i (cls_req_port_id),
       .req_entry_i   (cls_req_entry),
-      .req_row_i     (clear_row_q[CLS_ROW_W-1:0]),
+      .req_row_i     (CLS_ROW_W'(clear_row_q)),
       .rsp_valid_o   (cls_rsp_valid),
       .rsp_hit_o     (cls_rsp_hit),
       .rsp_entry_o   (cls_rsp_entry),
@@ -287,9 +299,9 @@ module lve_port_ctrl #(
 
   assign s3_frag = valid_q[3] && !flow_q[3].cmd && !flow_q[3].scrub && !flow_q[3].repair
       && (flow_q[3].op.kind == OP_FRAG);
-  assign s3_context_cmd = valid_q[3] && flow_q[3].cmd
+  assign s3_context_cmd = valid_q[3] && flow_q[3].cmd && !cmd_q.bad
       && (cmd_q.op == CMD_KEY_LOAD || cmd_q.op == CMD_ANNOUNCE);
-  assign s3_cls_cmd = valid_q[3] && flow_q[3].cmd && (cmd_q.op inside {
+  assign s3_cls_cmd = valid_q[3] && flow_q[3].cmd && !cmd_q.bad && (cmd_q.op inside {
       CMD_CLS_INSERT, CMD_CLS_DELETE, CMD_CLS_MODIFY, CMD_CLS_READ});
 
   always_comb begin
@@ -309,9 +321,12 @@ module lve_port_ctrl #(
                  && (cls_rsp_entry.bcast || cls_rsp_entry.onu != flow_q[3].op.burst_onu)) begin
       select_d.err = ERR_BURST;
     end
+    if (flow_q[3].cmd && cmd_q.bad) begin
+      select_d.rsp.result = RES_BAD_ARG;
+    end
     if (flow_q[3].cmd) begin
       select_d.bcast = cmd_q.bcast;
-      select_d.onu   = cmd_q.onu;
+      select_d.onu   = cmd_q.bcast ? '0 : cmd_q.onu;
     end else if (flow_q[3].scrub || flow_q[3].repair) begin
       select_d.bcast = flow_q[3].row[ECC_ROW_W-1];
       select_d.onu   = flow_q[3].row[1+:ONU_W];
@@ -332,9 +347,9 @@ module lve_port_ctrl #(
   logic s4_op;  // a fragment or mark
   logic [1:0] count_valid_q;
   logic [FCNT_W-1:0] count_q[2];
-  logic ds_active;
-  logic us_active;
-  logic us_window;
+  logic tx_active;
+  logic rx_active;
+  logic rx_window;
   lve_result_e switch_result;
   logic load_ok;
   logic stale;
@@ -342,7 +357,7 @@ module lve_port_ctrl #(
   logic [1:0] slot_valid;
   logic [1:0] slot_fresh;
   logic [1:0] slot_poisoned;
-  logic [1:0] us_index;
+  logic [1:0] rx_index;
   logic needs_key;
   logic key_slot;
   logic key_err;
@@ -369,8 +384,8 @@ module lve_port_ctrl #(
   assign s4_op         = s4_valid_q && !flow_q[4].cmd && !s4_upkeep;
 
   assign s4_frag       = s4_op && (flow_q[4].op.kind == OP_FRAG);
-  assign s4_load       = s4_valid_q && flow_q[4].cmd && (cmd_q.op == CMD_KEY_LOAD);
-  assign s4_announce   = s4_valid_q && flow_q[4].cmd && (cmd_q.op == CMD_ANNOUNCE);
+  assign s4_load       = s4_valid_q && flow_q[4].cmd && !cmd_q.bad && (cmd_q.op == CMD_KEY_LOAD);
+  assign s4_announce   = s4_valid_q && flow_q[4].cmd && !cmd_q.bad && (cmd_q.op == CMD_ANNOUNCE);
   assign s4_zeroize    = s4_valid_q && flow_q[4].cmd && (cmd_q.op == CMD_ZEROIZE);
   assign zeroize_start = s4_zeroize;
 
@@ -411,33 +426,34 @@ module lve_port_ctrl #(
       .slot_valid_i   (slot_valid),
       .slot_fresh_i   (slot_fresh),
       .slot_poisoned_i(slot_poisoned),
-      .ds_active_o    (ds_active),
-      .us_active_o    (us_active),
-      .us_window_o    (us_window),
+      .tx_active_o    (tx_active),
+      .rx_active_o    (rx_active),
+      .rx_window_o    (rx_window),
       .result_o       (switch_result),
       .load_ok_o      (load_ok),
       .stale_o        (stale),
       .stale_slot_o   (stale_slot),
       .sweep_i        (sweep_q && 32'(sweep_row_q) < CFG.onus),
-      .sweep_row_i    (sweep_row_q[ONU_W-1:0])
+      .sweep_row_i    (ONU_W'(sweep_row_q))
   );
 
-  // Key selection. DS takes its active slot, US the slot its header names.
-  assign us_index = flow_q[4].op.desc.key_index;
+  // Key selection. Transmit takes its active slot, receive the slot its
+  // header names.
+  assign rx_index = flow_q[4].op.desc.key_index;
 
   always_comb begin
-    if (flow_q[4].dir == DIR_DS) begin
+    if (flow_q[4].dir == TX) begin
       needs_key = select_q.entry.encrypt;
-      key_slot  = ds_active;
+      key_slot  = tx_active;
       key_err   = needs_key && (sweep_q || !slot_valid[key_slot]);
     end else begin
-      needs_key = (us_index == 2'd1 || us_index == 2'd2);
-      key_slot  = us_index[1];
-      case (us_index)
+      needs_key = (rx_index == 2'd1 || rx_index == 2'd2);
+      key_slot  = rx_index[1];
+      case (rx_index)
         2'd0: key_err = select_q.entry.encrypt;
         2'd3: key_err = 1'b1;
         default:
-        key_err = sweep_q || !slot_valid[key_slot] || !(key_slot == us_active || us_window);
+        key_err = sweep_q || !slot_valid[key_slot] || !(key_slot == rx_active || rx_window);
       endcase
     end
   end
@@ -471,10 +487,10 @@ module lve_port_ctrl #(
     end else if (key_err) begin
       key_d.err = ERR_KEY;
     end
-    if (flow_q[4].dir == DIR_US) begin
-      key_d.key_index = us_index;
+    if (flow_q[4].dir == RX) begin
+      key_d.key_index = rx_index;
     end else if (select_q.hit && select_q.entry.encrypt) begin
-      key_d.key_index = ds_active ? 2'd2 : 2'd1;
+      key_d.key_index = tx_active ? 2'd2 : 2'd1;
     end
   end
 
@@ -522,7 +538,7 @@ module lve_port_ctrl #(
       .ecc_valid_o     (ecc_valid_o),
       .ecc_o           (ecc_o),
       .sweep_i         (sweep_q),
-      .sweep_row_i     (sweep_row_q)
+      .sweep_row_i     (SLOT_W'(sweep_row_q))
   );
 
   lve_key_scrub #(
@@ -621,7 +637,7 @@ module lve_port_ctrl #(
         .update_i   (mark_update[d]),
         .clear_i    (s6_valid_q && key6_q.load_ok),
         .sweep_i    (sweep_q),
-        .sweep_row_i(sweep_row_q)
+        .sweep_row_i(SLOT_W'(sweep_row_q))
     );
   end
 
@@ -632,7 +648,7 @@ module lve_port_ctrl #(
 
   logic [POLICY_W-1:0] policy_by_class;
 
-  assign policy_by_class = POLICY_W'(us_policy_i);
+  assign policy_by_class = POLICY_W'(rx_policy_i);
 
   // An uncorrectable key is a key error, which comes before the reuse check.
   always_comb begin
@@ -648,7 +664,7 @@ module lve_port_ctrl #(
     end
     if (err == ERR_NONE) begin
       action = crypt ? ACT_CRYPT : ACT_CLEAR;
-    end else if (flow_q[6].dir == DIR_DS || err > ERR_REUSE || policy_by_class[err]) begin
+    end else if (flow_q[6].dir == TX || err > ERR_REUSE || policy_by_class[err]) begin
       action = ACT_DROP;
     end else begin
       action = ACT_CLEAR;
@@ -774,6 +790,32 @@ module lve_port_ctrl #(
 
   repair_in_flight_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) merge_repair ##3 merge_valid);
+
+  // Roles and context addresses
+  logic tx_dec_valid;
+
+  assign tx_dec_valid = (TX == DIR_DS) ? ds_dec_valid_o : us_dec_valid_o;
+
+  transmit_fails_closed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tx_dec_valid && dec_q.err != ERR_NONE |-> dec_q.action == ACT_DROP);
+
+  broadcast_not_on_us_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s4_frag && flow_q[4].dir == DIR_US && select_q.hit && select_q.entry.bcast |->
+      select_q.err != ERR_NONE);
+
+  bad_argument_inert_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (merge_cmd && cmd_bad |-> !cls_req_valid)
+    and (s4_valid_q && flow_q[4].cmd && cmd_q.bad |-> !load_ok && !s4_load && !s4_announce));
+
+  bad_argument_answered_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_valid_o && cmd_q.bad |-> rsp_o.result == RES_BAD_ARG);
+
+  bad_argument_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o && cmd_q.bad);
 `endif
 
 endmodule

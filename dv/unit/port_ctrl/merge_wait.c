@@ -1,0 +1,148 @@
+// Exhaustive search of one port's merge under the rate contract, receive first.
+// Transmit ops come at least 2 cycles apart, burst marks included. Receive ops
+// come at least 3 cycles apart and, through a bucket of 4.41 cycles, at most
+// one every 3.41 cycles. A command may follow the previous one after 10
+// cycles, a key load after 17. A repair may enter any free merge cycle.
+// Usage: merge_wait [repairs 0/1] [commands 0/1]
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include <stdint.h>
+
+typedef unsigned __int128 u128;
+
+enum { TXQ = 7, RXQ = 4, AGE_MAX = 15, CAP = 441, COST = 341, RATE = 100,
+       GAP_OTHER = 10, GAP_LOAD = 17, CMD_WAIT = 8 };
+
+typedef struct {
+  int bubble, cmd, age, load, since, txgap, rxgap, bucket;
+  int ntx, tx[TXQ], nrx, rx[RXQ];
+} st_t;
+
+static int repairs_on = 1, cmds_on = 1, tx_min_gap = 2, rx_min_gap = 3;
+
+static u128 pack(const st_t *s) {
+  u128 k = 0;
+  k = k * 4 + s->bubble;
+  k = k * 2 + s->cmd;
+  k = k * 16 + s->age;
+  k = k * 2 + s->load;
+  k = k * 32 + s->since;
+  k = k * 4 + s->txgap;
+  k = k * 4 + s->rxgap;
+  k = k * 512 + s->bucket;
+  k = k * 8 + s->ntx;
+  for (int i = 0; i < TXQ; i++) k = k * 16 + (i < s->ntx ? s->tx[i] : 0);
+  k = k * 8 + s->nrx;
+  for (int i = 0; i < RXQ; i++) k = k * 16 + (i < s->nrx ? s->rx[i] : 0);
+  return k;
+}
+
+static void unpack(u128 k, st_t *s) {
+  for (int i = RXQ - 1; i >= 0; i--) { s->rx[i] = k % 16; k /= 16; }
+  s->nrx = k % 8; k /= 8;
+  for (int i = TXQ - 1; i >= 0; i--) { s->tx[i] = k % 16; k /= 16; }
+  s->ntx = k % 8; k /= 8;
+  s->bucket = k % 512; k /= 512;
+  s->rxgap = k % 4; k /= 4;
+  s->txgap = k % 4; k /= 4;
+  s->since = k % 32; k /= 32;
+  s->load = k % 2; k /= 2;
+  s->age = k % 16; k /= 16;
+  s->cmd = k % 2; k /= 2;
+  s->bubble = k % 4;
+}
+
+// open addressing set
+static u128 *tab; static char *used; static size_t tsize, tcount;
+static u128 *queue; static size_t qhead, qtail, qsize;
+
+static int insert(u128 k) {
+  size_t h = (size_t)((k * (u128)0x9E3779B97F4A7C15ULL) >> 64) & (tsize - 1);
+  while (used[h]) { if (tab[h] == k) return 0; h = (h + 1) & (tsize - 1); }
+  used[h] = 1; tab[h] = k; tcount++;
+  if (tcount * 2 > tsize) { fprintf(stderr, "table full\n"); exit(1); }
+  if (qtail >= qsize) { fprintf(stderr, "queue full\n"); exit(1); }
+  queue[qtail++] = k;
+  return 1;
+}
+
+static int max_wait_tx, max_wait_rx, max_occ_tx, max_occ_rx, overflow;
+
+int main(int argc, char **argv) {
+  if (argc > 1) repairs_on = atoi(argv[1]);
+  if (argc > 2) cmds_on = atoi(argv[2]);
+  tsize = (size_t)1 << 27; qsize = tsize / 2;
+  tab = malloc(tsize * sizeof(u128)); used = calloc(tsize, 1); queue = malloc(qsize * sizeof(u128));
+  st_t s0; memset(&s0, 0, sizeof s0);
+  s0.since = GAP_LOAD; s0.txgap = tx_min_gap; s0.rxgap = rx_min_gap; s0.bucket = CAP;
+  insert(pack(&s0));
+  while (qhead < qtail) {
+    st_t s; unpack(queue[qhead++], &s);
+    // choices: new command (0 none, 1 other, 2 load), tx push, rx push, repair
+    for (int c = 0; c < 3; c++) {
+      if (c && (!cmds_on || s.cmd)) continue;
+      if (c == 1 && s.since < GAP_OTHER) continue;
+      if (c == 2 && s.since < GAP_LOAD) continue;
+      for (int tp = 0; tp < 2; tp++) {
+        if (tp && s.txgap < tx_min_gap) continue;
+        for (int rp = 0; rp < 2; rp++) {
+          if (rp && (s.rxgap < rx_min_gap || s.bucket < COST)) continue;
+          for (int rep = 0; rep < 2; rep++) {
+            if (rep && !repairs_on) continue;
+            st_t n = s;
+            int cmd_valid = s.cmd || c;
+            int load = s.cmd ? s.load : (c == 2);
+            int age = s.cmd ? s.age : 0;
+            int urgent = (age == CMD_WAIT);
+            int open = (s.bubble == 0);
+            int rx_empty = (s.nrx == 0), tx_empty = (s.ntx == 0);
+            int cmd_ready = open && cmd_valid && (urgent || (rx_empty && tx_empty));
+            int rx_pop = open && !rx_empty && !cmd_ready;
+            int tx_pop = open && rx_empty && !tx_empty && !cmd_ready;
+            int idle = s.bubble == 0 && rx_empty && tx_empty && !cmd_valid;
+            if (rep && !idle) continue;
+            // pops
+            if (rx_pop) {
+              if (s.rx[0] > max_wait_rx) max_wait_rx = s.rx[0];
+              for (int i = 1; i < n.nrx; i++) n.rx[i - 1] = n.rx[i];
+              n.nrx--;
+            }
+            if (tx_pop) {
+              if (s.tx[0] > max_wait_tx) max_wait_tx = s.tx[0];
+              for (int i = 1; i < n.ntx; i++) n.tx[i - 1] = n.tx[i];
+              n.ntx--;
+            }
+            for (int i = 0; i < n.nrx; i++) { if (n.rx[i] < AGE_MAX) n.rx[i]++; else overflow = 1; }
+            for (int i = 0; i < n.ntx; i++) { if (n.tx[i] < AGE_MAX) n.tx[i]++; else overflow = 1; }
+            // pushes become poppable next cycle with age 0
+            if (tp) { if (n.ntx == TXQ) { overflow = 1; continue; } n.tx[n.ntx++] = -1; }
+            if (rp) { if (n.nrx == RXQ) { overflow = 1; continue; } n.rx[n.nrx++] = -1; }
+            for (int i = 0; i < n.ntx; i++) if (n.tx[i] < 0) n.tx[i] = 0;
+            for (int i = 0; i < n.nrx; i++) if (n.rx[i] < 0) n.rx[i] = 0;
+            if (n.ntx > max_occ_tx) max_occ_tx = n.ntx;
+            if (n.nrx > max_occ_rx) max_occ_rx = n.nrx;
+            // line and lane gaps
+            n.txgap = tp ? 1 : (s.txgap < tx_min_gap ? s.txgap + 1 : s.txgap);
+            n.rxgap = rp ? 1 : (s.rxgap < rx_min_gap ? s.rxgap + 1 : s.rxgap);
+            n.bucket = s.bucket - (rp ? COST : 0) + RATE;
+            if (n.bucket > CAP) n.bucket = CAP;
+            // command and bubbles
+            if (cmd_ready && load) n.bubble = 1;
+            else if (rep) n.bubble = 2;
+            else if (s.bubble) n.bubble = s.bubble - 1;
+            if (cmd_ready) { n.cmd = 0; n.age = 0; n.load = 0; n.since = 1; }
+            else if (cmd_valid) { n.cmd = 1; n.load = load; n.age = urgent ? age : age + 1; n.since = s.since; }
+            else { n.cmd = 0; n.age = 0; n.load = 0; n.since = s.since < GAP_LOAD ? s.since + 1 : s.since; }
+            insert(pack(&n));
+          }
+        }
+      }
+    }
+  }
+  printf("repairs %d commands %d: %zu states\n", repairs_on, cmds_on, tcount);
+  printf("merge wait: transmit %d, receive %d cycles\n", max_wait_tx, max_wait_rx);
+  printf("queue occupancy after push: transmit %d, receive %d\n", max_occ_tx, max_occ_rx);
+  printf("overflow %d\n", overflow);
+  return 0;
+}
