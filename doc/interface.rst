@@ -755,7 +755,8 @@ key load sets valid and fresh and clears both high-water marks of the slot.
 
 Zeroize clears the valid, fresh and poisoned bits of every key slot of the
 port at once, then writes the zero key's codeword into every key row and
-clears the context states and the high-water marks in a sweep of 256 cycles.
+clears the context states and the high-water marks in a sweep of 256 cycles
+(2 in the ONU build).
 Fragments that need a key during the sweep are key errors.
 
 Order where requests meet
@@ -806,7 +807,8 @@ After reset the engine runs, together:
 * a known-answer test that encrypts the FIPS-197 Appendix C.1 block through
   every pipeline and compares the result;
 * a clearing sweep of every RAM that holds state: classifier rows and stash,
-  context states, keys and high-water marks, over 256 cycles. Each key row
+  context states, keys and high-water marks, over 256 cycles (16 in the ONU
+  build). Each key row
   is written with the zero key's codeword, and the scrubbers start when the
   sweep ends. The ECC registers take their reset values.
 
