@@ -25,11 +25,13 @@ module lve_pid_classifier #(
   localparam int unsigned WAY_W = $clog2(WAYS);
   localparam int unsigned SLOTS = 2;  // entries per row
   localparam int unsigned ROWS = CFG.cls_rows;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned PAIR_W = SLOTS * CLS_ENTRY_W;
   localparam int unsigned STASH = CFG.stash;
   localparam int unsigned STASH_W = (STASH > 1) ? $clog2(STASH) : 1;
 
-  typedef logic [CLS_ROW_W-1:0] row_t;
+  typedef logic [ROW_W-1:0] row_t;  // row of a way
+  typedef logic [CLS_ROW_W-1:0] cmd_row_t;  // row as commands and responses carry it
   typedef logic [PORT_ID_W-1:0] port_id_t;
   typedef lve_cls_entry_t [SLOTS-1:0] pair_t;
 
@@ -38,8 +40,8 @@ module lve_pid_classifier #(
     $error("lve_pid_classifier is built for a latency of 3 cycles");
   end
 
-  if (ROWS != (1 << CLS_ROW_W)) begin : g_rows_check
-    $error("lve_pid_classifier needs cls_rows equal to 2 ** CLS_ROW_W");
+  if (ROWS < 2 || ROWS > (1 << CLS_ROW_W) || ROWS != (1 << ROW_W)) begin : g_rows_check
+    $error("lve_pid_classifier needs cls_rows a power of two from 2 to 2 ** CLS_ROW_W");
   end
 
   if (STASH > ROWS) begin : g_stash_check
@@ -51,6 +53,7 @@ module lve_pid_classifier #(
   pair_t write_pair_q;
 
   // STAGE 0 HASH
+  // A smaller table takes the low bits of the same hash.
   row_t [WAYS-1:0] hash_rows;
 
   always_comb begin
@@ -58,7 +61,7 @@ module lve_pid_classifier #(
       hash_rows[w] = '0;
       for (int i = 0; i < PORT_ID_W; i++) begin
         if (req_port_id_i[i]) begin
-          hash_rows[w] = hash_rows[w] ^ H3_Q[w][i];
+          hash_rows[w] = hash_rows[w] ^ H3_Q[w][i][ROW_W-1:0];
         end
       end
     end
@@ -99,7 +102,7 @@ module lve_pid_classifier #(
   lve_cls_op_e s1_op_q;
   port_id_t s1_port_id_q;
   lve_cls_entry_t s1_entry_q;
-  row_t s1_row_q;
+  cmd_row_t s1_row_q;
   row_t [WAYS-1:0] s1_rows_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -142,7 +145,7 @@ module lve_pid_classifier #(
   lve_cls_op_e s2_op_q;
   port_id_t s2_port_id_q;
   lve_cls_entry_t s2_entry_q;
-  row_t s2_row_q;
+  cmd_row_t s2_row_q;
   row_t [WAYS-1:0] s2_rows_q;
   pair_t [WAYS-1:0] s2_pairs_q;
 
@@ -289,7 +292,7 @@ module lve_pid_classifier #(
   lve_cls_entry_t rsp_entry;
   logic rsp_in_stash;
   logic [WAY_W-1:0] rsp_way;
-  row_t rsp_row;
+  cmd_row_t rsp_row;
 
   always_comb begin
     updated_entry         = s2_entry_q;
@@ -311,9 +314,9 @@ module lve_pid_classifier #(
     rsp_in_stash = stash_hit;
     rsp_way      = found_way;
     if (stash_hit) begin
-      rsp_row = row_t'(found_stash);
+      rsp_row = cmd_row_t'(found_stash);
     end else if (row_hit) begin
-      rsp_row = s2_rows_q[found_way];
+      rsp_row = cmd_row_t'(s2_rows_q[found_way]);
     end else begin
       rsp_row = '0;
     end
@@ -337,13 +340,13 @@ module lve_pid_classifier #(
           target_slot = place_slot;
           rsp_entry   = updated_entry;
           rsp_way     = place_way;
-          rsp_row     = s2_rows_q[place_way];
+          rsp_row     = cmd_row_t'(s2_rows_q[place_way]);
         end else if (stash_free_any) begin
           stash_write  = 1'b1;
           stash_index  = stash_free;
           rsp_entry    = updated_entry;
           rsp_in_stash = 1'b1;
-          rsp_row      = row_t'(stash_free);
+          rsp_row      = cmd_row_t'(stash_free);
         end else begin
           result = RES_CLS_FULL;
         end
@@ -403,7 +406,7 @@ module lve_pid_classifier #(
 
   always_ff @(posedge clk_i) begin
     if (s2_valid_q && clear_write) begin
-      write_row_q  <= s2_row_q;
+      write_row_q  <= row_t'(s2_row_q);
       write_pair_q <= '0;
     end else if (s2_valid_q && row_write) begin
       write_row_q  <= s2_rows_q[target_way];
@@ -429,7 +432,7 @@ module lve_pid_classifier #(
   lve_result_e rsp_result_q;
   logic rsp_in_stash_q;
   logic [WAY_W-1:0] rsp_way_q;
-  row_t rsp_row_q;
+  cmd_row_t rsp_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -473,6 +476,10 @@ module lve_pid_classifier #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> !$isunknown(
       {req_op_i, req_port_id_i, req_row_i}
   ));
+
+  clear_row_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_i && req_op_i == CLS_CLEAR |-> 32'(req_row_i) < ROWS);
 
   request_ready_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> req_ready_o);

@@ -3,11 +3,9 @@ package tb_lve_pid_classifier_pkg;
   import lve_pkg::*;
 
   localparam int WAYS = 4;
-  localparam int ROWS = 256;
   localparam int SLOTS = 2;
   localparam int STASH = 8;
   localparam int LATENCY = 3;
-  localparam int TABLE_SIZE = WAYS * ROWS * SLOTS + STASH;
   localparam int NEIGHBOURS = 6;  // updates share each resident's row
 
   typedef logic [PORT_ID_W-1:0] port_id_t;
@@ -180,7 +178,10 @@ package tb_lve_pid_classifier_pkg;
   endclass
 
   // TABLE MODEL
-  class table_model;
+  // A table of fewer rows uses the low bits of the same hash.
+  class table_model #(
+      int ROWS = 256
+  );
     lve_cls_entry_t rows[WAYS][ROWS][SLOTS];
     lve_cls_entry_t stash[STASH];
     int unsigned model_errors;
@@ -204,7 +205,7 @@ package tb_lve_pid_classifier_pkg;
       for (int i = 0; i < PORT_ID_W; i++) begin
         if (port_id[i]) row = row ^ Q[way][i];
       end
-      return row;
+      return row_t'(int'(row) % ROWS);
     endfunction
 
     // Location of a port ID: way and slot in its row, or a stash index.
@@ -380,9 +381,16 @@ package tb_lve_pid_classifier_pkg;
   endclass
 
   // ENVIRONMENT
-  class env;
+  class env #(
+      int ROWS = 256
+  );
+    localparam int TABLE_SIZE = WAYS * ROWS * SLOTS + STASH;
+
+    typedef table_model#(ROWS) model_t;
+
     virtual tb_lve_pid_classifier_if vif;
-    table_model model;
+    string name;
+    model_t model;
     rng random;
     int unsigned seed;
     int unsigned passed;
@@ -392,9 +400,10 @@ package tb_lve_pid_classifier_pkg;
     pending queue[$];
     response last_expected;
 
-    function new(virtual tb_lve_pid_classifier_if vif, int unsigned seed);
+    function new(virtual tb_lve_pid_classifier_if vif, int unsigned seed, string name);
       this.vif = vif;
       this.seed = seed;
+      this.name = name;
       model = new();
       random = new(seed);
       passed = 0;
@@ -405,7 +414,7 @@ package tb_lve_pid_classifier_pkg;
 
     function void fail(string what);
       failed++;
-      $error("seed %0d cycle %0d: %s", seed, vif.cycle, what);
+      $error("%s seed %0d cycle %0d: %s", name, seed, vif.cycle, what);
     endfunction
 
     // CHECKING
@@ -541,7 +550,7 @@ package tb_lve_pid_classifier_pkg;
       masks.delete();
       while (masks.size() < count) begin
         mask = mask + 1;
-        if (mask != 0 && table_model::hash(way, mask) == 0) masks.push_back(mask);
+        if (mask != 0 && model_t::hash(way, mask) == 0) masks.push_back(mask);
       end
     endfunction
 
@@ -581,7 +590,7 @@ package tb_lve_pid_classifier_pkg;
       end else if (random.chance(50)) begin
         req = new(CLS_CLEAR, id, '0, row_t'(random.below(STASH)));
       end else begin
-        req = new(CLS_CLEAR, id, '0, table_model::hash(random.below(WAYS), id));
+        req = new(CLS_CLEAR, id, '0, model_t::hash(random.below(WAYS), id));
       end
       send(req);
     endtask
@@ -602,7 +611,7 @@ package tb_lve_pid_classifier_pkg;
       last = pool[0];
       for (int i = 0; i < ops; i++) random_op(pool, last);
       drain();
-      $display("random mix: %0d ops on %0d port IDs", ops, pool.size());
+      $display("%s random mix: %0d ops on %0d port IDs", name, ops, pool.size());
     endtask
 
     task test_fill_and_churn(int ops);
@@ -621,13 +630,24 @@ package tb_lve_pid_classifier_pkg;
       end
       drain();
       model.held(held_ids);
-      $display("fill: %0d entries held after %0d inserts, %0d refused as full", held_ids.size(),
-               tries, fulls);
+      $display("%s fill: %0d entries held after %0d inserts, %0d refused as full", name,
+               held_ids.size(), tries, fulls);
       if (held_ids.size() < TABLE_SIZE * 3 / 4) begin
         fail($sformatf("fill reached only %0d entries", held_ids.size()));
       end else begin
         passed++;
       end
+
+      // Every entry of the full table is found, and absent port IDs are not
+      foreach (held_ids[i]) begin
+        request req = new(CLS_LOOKUP, held_ids[i], '0, '0, RULE_HIT);
+        send(req);
+      end
+      for (int i = 0; i < 64; i++) begin
+        request req = new(CLS_LOOKUP, absent_id());
+        send(req);
+      end
+      drain();
 
       // Duplicates of stash and row residents, back to back
       foreach (held_ids[i]) begin
@@ -649,7 +669,7 @@ package tb_lve_pid_classifier_pkg;
       last = pool[0];
       for (int i = 0; i < ops; i++) random_op(pool, last);
       drain();
-      $display("churn: %0d ops near capacity", ops);
+      $display("%s churn: %0d ops near capacity", name, ops);
     endtask
 
     task test_thousand(int count);
@@ -668,7 +688,7 @@ package tb_lve_pid_classifier_pkg;
       end
       foreach (ids[i]) insert(ids[i]);
       drain();
-      $display("%0d inserts: %0d went to the stash", count, stash_inserts - start);
+      $display("%s %0d inserts: %0d went to the stash", name, count, stash_inserts - start);
 
       foreach (ids[i]) begin
         request req = new(CLS_LOOKUP, ids[i], '0, '0, RULE_HIT);
@@ -735,7 +755,7 @@ package tb_lve_pid_classifier_pkg;
         send(req);
       end
       drain();
-      $display("hitless: %0d rounds over %0d residents, %0d misses", rounds, residents,
+      $display("%s hitless: %0d rounds over %0d residents, %0d misses", name, rounds, residents,
                resident_misses - start);
     endtask
 
