@@ -42,11 +42,21 @@ module lve_key_store #(
   import lve_pkg::*;
 
   localparam int unsigned ROWS = 2 * CFG.onus;
+  localparam int unsigned UNICAST_W = $clog2(ROWS);
   localparam int unsigned HALF_W = KEY_W / 2;
 
+  typedef logic [UNICAST_W-1:0] unicast_t;
+
+  // The ECC row keeps the numbering of the largest build, so a smaller store
+  // has the same codes. Its unicast arrays hold only the rows that exist,
+  // addressed by the low bits of that row.
   function automatic logic [ROW_W-1:0] row_of(logic bcast, logic [ONU_W-1:0] onu, logic slot);
     row_of = bcast ? ROW_W'(ECC_BCAST_ROW) + ROW_W'(slot) : {1'b0, onu, slot};
   endfunction
+
+  if (CFG.onus < 1 || ROWS != (1 << UNICAST_W) || ROWS > (1 << SLOT_W)) begin : g_onus_check
+    $error("lve_key_store needs onus a power of two from 1 to 2 ** ONU_W");
+  end
 
   // Key bit 64h + i is stored at column 2i + h.
   function automatic logic [KEY_W-1:0] key_of(logic [ECC_CODE_W-1:0] code);
@@ -125,33 +135,34 @@ module lve_key_store #(
   // load is applied last. Its bits are set from the write registers, a cycle
   // after the check, to keep the load's checks off these flops. The merge
   // leaves the slot behind a load empty, so no op reads them in between.
-  logic [1:0] valid_q[CFG.onus];
-  logic [1:0] fresh_q[CFG.onus];
-  logic [1:0] poisoned_q[CFG.onus];
+  logic [ROWS-1:0] valid_q;
+  logic [ROWS-1:0] fresh_q;
+  logic [ROWS-1:0] poisoned_q;
   logic [1:0] bcast_valid_q;
   logic [1:0] bcast_fresh_q;
   logic [1:0] bcast_poisoned_q;
+  unicast_t pair_row;
+  unicast_t stale_row;
 
-  assign slot_valid_o    = bcast_i ? bcast_valid_q : valid_q[onu_i];
-  assign slot_fresh_o    = bcast_i ? bcast_fresh_q : fresh_q[onu_i];
-  assign slot_poisoned_o = bcast_i ? bcast_poisoned_q : poisoned_q[onu_i];
+  assign pair_row = unicast_t'(row_of(1'b0, onu_i, 1'b0));
+  assign stale_row = unicast_t'(row_of(1'b0, onu_i, stale_slot_i));
+
+  assign slot_valid_o = bcast_i ? bcast_valid_q : valid_q[pair_row+:2];
+  assign slot_fresh_o = bcast_i ? bcast_fresh_q : fresh_q[pair_row+:2];
+  assign slot_poisoned_o = bcast_i ? bcast_poisoned_q : poisoned_q[pair_row+:2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int onu = 0; onu < int'(CFG.onus); onu++) begin
-        valid_q[onu]    <= '0;
-        fresh_q[onu]    <= '0;
-        poisoned_q[onu] <= '0;
-      end
+      valid_q          <= '0;
+      fresh_q          <= '0;
+      poisoned_q       <= '0;
       bcast_valid_q    <= '0;
       bcast_fresh_q    <= '0;
       bcast_poisoned_q <= '0;
     end else if (zeroize_i) begin
-      for (int onu = 0; onu < int'(CFG.onus); onu++) begin
-        valid_q[onu]    <= '0;
-        fresh_q[onu]    <= '0;
-        poisoned_q[onu] <= '0;
-      end
+      valid_q          <= '0;
+      fresh_q          <= '0;
+      poisoned_q       <= '0;
       bcast_valid_q    <= '0;
       bcast_fresh_q    <= '0;
       bcast_poisoned_q <= '0;
@@ -162,16 +173,16 @@ module lve_key_store #(
           bcast_fresh_q[decide_q.row[0]]    <= 1'b0;
           bcast_poisoned_q[decide_q.row[0]] <= 1'b1;
         end else begin
-          valid_q[decide_q.row[1+:ONU_W]][decide_q.row[0]]    <= 1'b0;
-          fresh_q[decide_q.row[1+:ONU_W]][decide_q.row[0]]    <= 1'b0;
-          poisoned_q[decide_q.row[1+:ONU_W]][decide_q.row[0]] <= 1'b1;
+          valid_q[unicast_t'(decide_q.row)]    <= 1'b0;
+          fresh_q[unicast_t'(decide_q.row)]    <= 1'b0;
+          poisoned_q[unicast_t'(decide_q.row)] <= 1'b1;
         end
       end
       if (stale_i) begin
         if (bcast_i) begin
           bcast_fresh_q[stale_slot_i] <= 1'b0;
         end else begin
-          fresh_q[onu_i][stale_slot_i] <= 1'b0;
+          fresh_q[stale_row] <= 1'b0;
         end
       end
       if (write_q) begin
@@ -180,9 +191,9 @@ module lve_key_store #(
           bcast_fresh_q[write_row_q[0]]    <= 1'b1;
           bcast_poisoned_q[write_row_q[0]] <= 1'b0;
         end else begin
-          valid_q[write_row_q[1+:ONU_W]][write_row_q[0]]    <= 1'b1;
-          fresh_q[write_row_q[1+:ONU_W]][write_row_q[0]]    <= 1'b1;
-          poisoned_q[write_row_q[1+:ONU_W]][write_row_q[0]] <= 1'b0;
+          valid_q[unicast_t'(write_row_q)]    <= 1'b1;
+          fresh_q[unicast_t'(write_row_q)]    <= 1'b1;
+          poisoned_q[unicast_t'(write_row_q)] <= 1'b0;
         end
       end
     end
@@ -241,8 +252,8 @@ module lve_key_store #(
   logic ram_read;
   logic ram_write;
   logic ram_req;
-  logic [SLOT_W-1:0] write_addr;
-  logic [SLOT_W-1:0] ram_addr;
+  unicast_t write_addr;
+  unicast_t ram_addr;
   logic [ECC_CODE_W-1:0] ram_wdata;
   logic [KEY_W-1:0] key_rdata;
   logic [ECC_CHECK_W-1:0] check_rdata;
@@ -252,16 +263,16 @@ module lve_key_store #(
     ram_write = sweep_i || (write_q && !write_bcast_q) || (repair_write && !decide_q.row[ROW_W-1]);
     ram_req   = ram_write || ram_read;
     if (sweep_i) begin
-      write_addr = sweep_row_i;
+      write_addr = unicast_t'(sweep_row_i);
       ram_wdata  = encoded;
     end else if (write_q) begin
-      write_addr = write_row_q[SLOT_W-1:0];
+      write_addr = unicast_t'(write_row_q);
       ram_wdata  = load_code;
     end else begin
-      write_addr = decide_q.row[SLOT_W-1:0];
+      write_addr = unicast_t'(decide_q.row);
       ram_wdata  = code_q;
     end
-    ram_addr = ram_write ? write_addr : {onu_i, read_slot_i};
+    ram_addr = ram_write ? write_addr : unicast_t'(read_row);
   end
 
   lve_ram_1rw #(
@@ -418,15 +429,24 @@ module lve_key_store #(
 
   logic poisoned_valid;
 
-  always_comb begin
-    poisoned_valid = (bcast_poisoned_q & bcast_valid_q) != '0;
-    for (int onu = 0; onu < int'(CFG.onus); onu++) begin
-      poisoned_valid = poisoned_valid || (poisoned_q[onu] & valid_q[onu]) != '0;
-    end
-  end
+  assign poisoned_valid = ((bcast_poisoned_q & bcast_valid_q) != '0)
+      || ((poisoned_q & valid_q) != '0);
 
   poisoned_not_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !poisoned_valid);
+
+  // A smaller store drops the high ONU bits, so every unicast row it is given
+  // must exist.
+  unicast_read_exists_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    read_i && !bcast_i |-> 32'(onu_i) < CFG.onus);
+
+  unicast_load_exists_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (load_i || stale_i) && !bcast_i |-> 32'(onu_i) < CFG.onus);
+
+  sweep_row_exists_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_i |-> 32'(sweep_row_i) < ROWS);
 
   // COVER
   clean_frag_c :

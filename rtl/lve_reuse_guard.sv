@@ -26,6 +26,9 @@ module lve_reuse_guard #(
     input  logic [ SLOT_W-1:0] sweep_row_i
 );
 
+  // Unicast rows {onu, slot}, cut to the rows that exist
+  localparam int unsigned UNICAST_W = $clog2(2 * CFG.onus);
+
   typedef struct packed {
     logic               valid;
     logic [FCNT_W-1:0]  frame;
@@ -33,10 +36,10 @@ module lve_reuse_guard #(
   } mark_t;
 
   typedef struct packed {
-    logic              en;
-    logic              bcast;
-    logic [SLOT_W-1:0] row;
-    mark_t             data;
+    logic                 en;
+    logic                 bcast;
+    logic [UNICAST_W-1:0] row;
+    mark_t                data;
   } write_t;
 
   localparam int unsigned MARK_W = $bits(mark_t);
@@ -44,7 +47,10 @@ module lve_reuse_guard #(
   // ADDRESS
   logic read_q;
   logic bcast_q;
-  logic [SLOT_W-1:0] row_q;
+  logic [UNICAST_W-1:0] row;
+  logic [UNICAST_W-1:0] row_q;
+
+  assign row = UNICAST_W'({onu_i, slot_i});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -54,7 +60,7 @@ module lve_reuse_guard #(
     end else begin
       read_q  <= read_i;
       bcast_q <= bcast_i;
-      row_q   <= {onu_i, slot_i};
+      row_q   <= row;
     end
   end
 
@@ -77,7 +83,7 @@ module lve_reuse_guard #(
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .rd_en_i  (read_i && !bcast_i),
-      .rd_addr_i({onu_i, slot_i}),
+      .rd_addr_i(row),
       .rd_data_o(ram_rd_data),
       .wr_en_i  (pend_q.en && !pend_q.bcast),
       .wr_addr_i(pend_q.row),
@@ -159,7 +165,7 @@ module lve_reuse_guard #(
     if (sweep_i) begin
       write_d     = '0;
       write_d.en  = 1'b1;
-      write_d.row = sweep_row_i;
+      write_d.row = UNICAST_W'(sweep_row_i);
     end
   end
 
@@ -174,6 +180,14 @@ module lve_reuse_guard #(
   no_read_in_sweep_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_i |-> !read_q);
 
+  unicast_read_exists_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    read_i && !bcast_i |-> 32'(onu_i) < CFG.onus);
+
+  sweep_row_exists_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sweep_i |-> 32'(sweep_row_i) < 2 * CFG.onus);
+
   blocks_fit_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     update_i |-> {1'b0, index_i} < index_end_i);
@@ -184,10 +198,10 @@ module lve_reuse_guard #(
   localparam int unsigned USES = 2 * CFG.onus + 2;
   localparam int unsigned USE_W = $clog2(USES);
 
-  logic               used_q      [USES];
-  logic [ FCNT_W-1:0] used_frame_q[USES];
-  logic [  INDEX_W:0] used_end_q  [USES];
-  logic [  USE_W-1:0] use_row;
+  logic              used_q      [USES];
+  logic [FCNT_W-1:0] used_frame_q[USES];
+  logic [ INDEX_W:0] used_end_q  [USES];
+  logic [ USE_W-1:0] use_row;
 
   assign use_row = bcast_q ? USE_W'(2 * CFG.onus) + USE_W'(row_q[0]) : USE_W'(row_q);
 

@@ -1,4 +1,4 @@
-// Testbench for the key store encoder and decoder against a model of the code.
+// Testbench for the key store code against a model of it, and for scrub passes over a store.
 module tb_lve_ecc;
 
   import lve_pkg::*;
@@ -68,11 +68,49 @@ module tb_lve_ecc;
       .halves_o(reread_halves)
   );
 
-  // CLOCK
+  // CLOCK AND RESET
+  logic rst_n;
+
   initial begin
     clk = 1'b0;
     forever #(PERIOD / 2) clk = ~clk;
   end
+
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #(PERIOD / 4) rst_n = 1'b1;
+  end
+
+  // SCRUB PASSES
+  // The store of the ONU build has rows 0, 1, 256 and 257, that of the OLT
+  // all 258.
+  localparam int STORES = 2;
+
+  logic [STORES-1:0] store_done;
+  int store_passed[STORES];
+  int store_failed[STORES];
+
+  lve_key_scrub_check #(
+      .CFG(LVE_CFG_ONU)
+  ) u_onu_store (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .done_o  (store_done[0]),
+      .passed_o(store_passed[0]),
+      .failed_o(store_failed[0])
+  );
+
+  lve_key_scrub_check #(
+      .CFG(LVE_CFG_DEFAULT)
+  ) u_olt_store (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .done_o  (store_done[1]),
+      .passed_o(store_passed[1]),
+      .failed_o(store_failed[1])
+  );
 
   // MODEL
   // The code as the microarchitecture notes give it. Stored position b is in
@@ -472,6 +510,13 @@ module tb_lve_ecc;
         "too few reads of a kind");
     check(outcomes[ECC_CORRECTED] > 500 && outcomes[ECC_UNCORRECTABLE] > 500 && odd_invalid > 500,
           "too few other reads of an outcome");
+
+    wait (&store_done);
+    for (int store = 0; store < STORES; store++) begin
+      passed += store_passed[store];
+      failed += store_failed[store];
+      if (store_passed[store] == 0) check(1'b0, $sformatf("store %0d checked nothing", store));
+    end
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

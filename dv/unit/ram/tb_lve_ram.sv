@@ -1,7 +1,7 @@
 // Testbench for the RAM wrappers and the reset synchronizer.
 module tb_lve_ram;
 
-  localparam int unsigned RAMS = 10;
+  localparam int unsigned RAMS = 15;
   localparam int unsigned PERIOD = 4;
 
   logic clk;
@@ -141,6 +141,63 @@ module tb_lve_ram;
       .done_o  (done[9]),
       .errors_o(errors[9]),
       .reads_o (reads[9])
+  );
+
+  // Arrays of the ONU build: two-row key and check RAMs, the classifier ways,
+  // two-row high-water marks and the one-row ONU state.
+  lve_ram_1rw_check #(
+      .DEPTH(2),
+      .WIDTH(128)
+  ) u_1rw_2x128 (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .done_o  (done[10]),
+      .errors_o(errors[10]),
+      .reads_o (reads[10])
+  );
+
+  lve_ram_1rw_check #(
+      .DEPTH(2),
+      .WIDTH(16)
+  ) u_1rw_2x16 (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .done_o  (done[11]),
+      .errors_o(errors[11]),
+      .reads_o (reads[11])
+  );
+
+  lve_ram_1rw_check #(
+      .DEPTH(16),
+      .WIDTH(52)
+  ) u_1rw_16x52 (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .done_o  (done[12]),
+      .errors_o(errors[12]),
+      .reads_o (reads[12])
+  );
+
+  lve_ram_1r1w_check #(
+      .DEPTH(2),
+      .WIDTH(64)
+  ) u_1r1w_2x64 (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .done_o  (done[13]),
+      .errors_o(errors[13]),
+      .reads_o (reads[13])
+  );
+
+  lve_ram_1r1w_check #(
+      .DEPTH(1),
+      .WIDTH(128)
+  ) u_1r1w_1x128 (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .done_o  (done[14]),
+      .errors_o(errors[14]),
+      .reads_o (reads[14])
   );
 
   // RESET RELEASE
