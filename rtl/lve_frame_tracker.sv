@@ -23,7 +23,7 @@ module lve_frame_tracker
     output logic       [      ONU_W-1:0] burst_onu_o
 );
 
-  localparam bit US = (DIR == DIR_US);
+  localparam bit US = (DIR == DIR_US);  // bursts follow the line direction in both roles
   localparam logic [FRAME_LEN_W-1:0] RESET_FRAME_LEN = FRAME_LEN_W'(MAX_FRAME_LEN);
   localparam logic [FRAME_LEN_W-1:0] ALIGN_MASK = FRAME_LEN_W'(7);
 

@@ -33,9 +33,9 @@ module lve_intake
     output lve_stat_ev_t                   stat_o
 );
 
-  localparam bit US = (DIR == DIR_US);
+  localparam bit TX = dir_is_tx(CFG.role, DIR);
   localparam int unsigned FIFO_DEPTH = cfg_fifo_depth(CFG, DIR);
-  localparam int unsigned FIFO_RESERVE = US ? 1 : 0;
+  localparam int unsigned FIFO_RESERVE = TX ? 0 : 1;
   localparam int unsigned RECORDS = cfg_records(CFG, DIR);
   localparam int unsigned DECISIONS = cfg_decisions(CFG, DIR);
   localparam int unsigned RING_DEPTH = cfg_ring_depth(CFG, DIR);
@@ -92,6 +92,7 @@ module lve_intake
   logic                           take_ring;
 
   // INPUT STAGE
+  logic                           in_ready;
   logic                           accept;
   logic                           start;
   logic                           is_mark;
@@ -133,24 +134,29 @@ module lve_intake
   lve_op_t                        op_d;
 
   // HANDSHAKE
-  // A DS beat is taken only when every credit it could need has room, judged
-  // from registered counts, so s_tready_o never depends on s_tvalid_i.
-  if (US) begin : g_us_ready
-    logic unused_backlog;
-    assign unused_backlog = backlog_ok_i;
-    assign s_tready_o     = 1'b1;
-    assign start_room     = fifo_room && record_room && op_room && dec_room && ring_room;
-    assign beat_room      = fifo_room && (index_q[0] || ring_room);
-    assign mark_room      = fifo_room && op_room;
-  end else begin : g_ds_ready
+  // A transmit beat is taken only when every credit it could need has room,
+  // judged from registered counts, so s_tready_o never depends on s_tvalid_i.
+  // A mark therefore waits for the credits of a fragment start as well. The
+  // receive TREADY is the reset itself and stays out of the accept logic, so
+  // that the reset net drives no flop's data input.
+  if (TX) begin : g_tx_ready
     assign start_room = fifo_room && record_room && op_room && dec_room && ring_room &&
         backlog_ok_i;
     assign beat_room = fifo_room && (index_q[0] || (ring_room && backlog_ok_i));
     assign mark_room = 1'b1;
-    assign s_tready_o = ready_i && (in_packet_q ? (drop_q || beat_room) : start_room);
+    assign in_ready = ready_i && (in_packet_q ? (drop_q || beat_room) : start_room);
+    assign s_tready_o = in_ready;
+  end else begin : g_rx_ready
+    logic unused_backlog;
+    assign unused_backlog = backlog_ok_i;
+    assign start_room     = fifo_room && record_room && op_room && dec_room && ring_room;
+    assign beat_room      = fifo_room && (index_q[0] || ring_room);
+    assign mark_room      = fifo_room && op_room;
+    assign in_ready       = 1'b1;
+    assign s_tready_o     = rst_ni;
   end
 
-  assign accept = s_tvalid_i && s_tready_o;
+  assign accept = s_tvalid_i && in_ready;
   assign start = accept && !in_packet_q;
   assign is_mark = (s_tkeep_i == '0) && s_tlast_i;
 
@@ -235,7 +241,7 @@ module lve_intake
       if (!in_packet_q) begin
         // Packet start
         if (is_mark) begin
-          if ((!US || ready_i) && mark_room) begin
+          if ((TX || ready_i) && mark_room) begin
             beat_valid_d = 1'b1;
             beat_d       = '0;
             beat_d.data  = s_tuser_i.bits;
@@ -247,7 +253,7 @@ module lve_intake
             take_fifo    = 1'b1;
             take_op      = 1'b1;
           end
-        end else if (US && (!ready_i || !start_room)) begin
+        end else if (!TX && (!ready_i || !start_room)) begin
           stat_valid_d = 1'b1;
           stat_d.cls   = ready_i ? ERR_CONTRACT : ERR_INIT;
           stat_d.frag  = 1'b1;
@@ -272,7 +278,7 @@ module lve_intake
         stat_d.cls   = drop_class_q;
         in_packet_d  = !s_tlast_i;
         drop_d       = !s_tlast_i;
-      end else if (US && !beat_room) begin
+      end else if (!TX && !beat_room) begin
         // Cut for room: the reserve entry takes a null terminator
         beat_valid_d    = 1'b1;
         beat_d.data     = '0;
@@ -513,7 +519,13 @@ module lve_intake
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {s_tvalid_i, ready_i, op_pop_i, fifo_pop_i, record_free_i, dec_pop_i}
   ));
-  if (!US) begin : g_ds_assertions
+
+  // Bursts follow the line direction
+  burst_on_us_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    op_valid_o && (DIR == DIR_DS) |-> !op_o.burst_valid && (op_o.err != ERR_BURST));
+
+  if (TX) begin : g_tx_assertions
     backlog_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) tick_valid_d |-> backlog_ok_i);
 
@@ -522,6 +534,33 @@ module lve_intake
       s_tvalid_i && !s_tready_o |=> s_tvalid_i && $stable(
         {s_tdata_i, s_tkeep_i, s_tlast_i}
     ));
+
+    start_op_credit_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> take_op && op_room);
+
+    mark_credit_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start && is_mark |-> op_room && fifo_room && beat_valid_d && op_valid_d);
+
+    not_ready_held_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !ready_i |-> !s_tready_o);
+
+    length_drops_only_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stat_valid_d |-> (stat_d.cls == ERR_LENGTH) && !stat_d.frag);
+  end else begin : g_rx_assertions
+    never_stalled_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) s_tready_o && in_ready);
+
+    start_dropped_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start && !is_mark && !(ready_i && start_room) |->
+        !beat_valid_d && !op_valid_d && stat_valid_d && stat_d.frag);
+
+    mark_discarded_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start && is_mark && !(ready_i && mark_room) |->
+        !beat_valid_d && !op_valid_d && !stat_valid_d);
   end
 `endif
 

@@ -84,7 +84,7 @@ module lve_intake_credit_formal (
   end
 
   // COUNTERS
-  // A US FIFO with its reserve, a record pool and a ring with two returns.
+  // A receive FIFO with its reserve, a record pool and a ring with two returns.
   lve_intake_credit_formal_check #(
       .DEPTH  (3),
       .RESERVE(1),

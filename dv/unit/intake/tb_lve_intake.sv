@@ -1,4 +1,4 @@
-// Testbench for the fragment intake in both directions.
+// Testbench for the fragment intake in both directions of the OLT and ONU builds.
 module tb_lve_intake;
 
   import lve_pkg::*;
@@ -8,9 +8,9 @@ module tb_lve_intake;
 
   logic       clk;
   logic       rst_n;
-  logic [1:0] done;
-  int         passed[2];
-  int         failed[2];
+  logic [3:0] done;
+  int         passed[4];
+  int         failed[4];
 
   // CLOCK AND RESET
   initial begin
@@ -27,8 +27,9 @@ module tb_lve_intake;
 
   // DIRECTIONS
   tb_lve_intake_env #(
+      .CFG(LVE_CFG_DEFAULT),
       .DIR(DIR_DS)
-  ) u_ds (
+  ) u_olt_ds (
       .clk_i   (clk),
       .rst_ni  (rst_n),
       .done_o  (done[0]),
@@ -37,8 +38,9 @@ module tb_lve_intake;
   );
 
   tb_lve_intake_env #(
+      .CFG(LVE_CFG_DEFAULT),
       .DIR(DIR_US)
-  ) u_us (
+  ) u_olt_us (
       .clk_i   (clk),
       .rst_ni  (rst_n),
       .done_o  (done[1]),
@@ -46,12 +48,34 @@ module tb_lve_intake;
       .failed_o(failed[1])
   );
 
+  tb_lve_intake_env #(
+      .CFG(LVE_CFG_ONU),
+      .DIR(DIR_DS)
+  ) u_onu_ds (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .done_o  (done[2]),
+      .passed_o(passed[2]),
+      .failed_o(failed[2])
+  );
+
+  tb_lve_intake_env #(
+      .CFG(LVE_CFG_ONU),
+      .DIR(DIR_US)
+  ) u_onu_us (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .done_o  (done[3]),
+      .passed_o(passed[3]),
+      .failed_o(failed[3])
+  );
+
   // SUMMARY
   initial begin
     wait (&done);
     @(posedge clk);
-    $display("%0d passed, %0d failed", passed[0] + passed[1], failed[0] + failed[1]);
-    if (failed[0] + failed[1] != 0) begin
+    $display("%0d passed, %0d failed", passed.sum(), failed.sum());
+    if (failed.sum() != 0) begin
       $fatal(1, "intake test failed");
     end
     $finish;

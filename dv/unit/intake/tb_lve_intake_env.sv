@@ -2,6 +2,7 @@
 module tb_lve_intake_env
   import lve_pkg::*;
 #(
+    parameter lve_cfg_t CFG = LVE_CFG_DEFAULT,
     parameter lve_dir_e DIR = DIR_DS
 ) (
     input  logic clk_i,
@@ -11,15 +12,16 @@ module tb_lve_intake_env
     output int   failed_o
 );
 
-  localparam lve_cfg_t CFG = LVE_CFG_DEFAULT;
-  localparam bit US = (DIR == DIR_US);
+  localparam bit TRANSMIT = dir_is_tx(CFG.role, DIR);
+  localparam bit BURSTS = (DIR == DIR_US);
   localparam int FIFO_DEPTH = cfg_fifo_depth(CFG, DIR);
   localparam int RECORDS = cfg_records(CFG, DIR);
   localparam int DECISIONS = cfg_decisions(CFG, DIR);
   localparam int RING_DEPTH = cfg_ring_depth(CFG, DIR);
   localparam int OP_DEPTH = CFG.op_queue_depth;
   localparam int BEAT_DELAY = INTAKE_BEAT_DELAY;
-  localparam string NAME = US ? "US" : "DS";
+  localparam string NAME = (CFG.role == ROLE_ONU) ? (BURSTS ? "ONU US" : "ONU DS") :
+      (BURSTS ? "OLT US" : "OLT DS");
 
   typedef struct {
     logic [63:0] data;
@@ -124,6 +126,7 @@ module tb_lve_intake_env
   lve_op_t             op_log          [$];
   lve_beat_t           beat_log        [$];
   lve_stat_ev_t        stat_log        [$];
+  longint              accept_log      [$];
   int                  accepted_starts;
   int                  stall_cycles;
 
@@ -304,7 +307,7 @@ module tb_lve_intake_env
     o.fcnt = m_cur;
     o.confirmed = m_confirmed;
     o.burst_onu = u.burst.onu;
-    if (US) begin
+    if (BURSTS) begin
       o.burst_valid = good;
       m_burst_open  = good;
       if (good) begin
@@ -346,14 +349,14 @@ module tb_lve_intake_env
       end
       if (!m_have_frame || !m_confirmed || u.desc.fcnt_low != m_cur[3:0]) begin
         o.err = ERR_FRAME;
-      end else if (US && !in_burst) begin
+      end else if (BURSTS && !in_burst) begin
         o.err = ERR_BURST;
       end
     end
     o.fcnt = m_cur;
     o.confirmed = m_confirmed;
-    o.burst_valid = US && in_burst;
-    o.burst_onu = US ? ONU_W'(m_burst_onu) : '0;
+    o.burst_valid = BURSTS && in_burst;
+    o.burst_onu = BURSTS ? ONU_W'(m_burst_onu) : '0;
     return o;
   endfunction
 
@@ -396,7 +399,7 @@ module tb_lve_intake_env
     if (!m_in_packet) begin
       accepted_starts++;
       if (b.keep == 0 && b.last) begin
-        if (US && (!ready || m_fifo < 2 || m_ops < 1)) return;
+        if (!TRANSMIT && (!ready || m_fifo < 2 || m_ops < 1)) return;
         m_fifo--;
         m_ops--;
         e.data  = b.tuser;
@@ -407,7 +410,7 @@ module tb_lve_intake_env
         expect_op(b.tuser[63] ? model_burst_mark(b.tuser) : model_frame_mark(b.tuser));
         return;
       end
-      if (US && (!ready || m_fifo < 2 || m_records < 1 || m_ops < 1 || m_decisions < 1 ||
+      if (!TRANSMIT && (!ready || m_fifo < 2 || m_records < 1 || m_ops < 1 || m_decisions < 1 ||
                  m_ring < 1)) begin
         m_drop_class = ready ? ERR_CONTRACT : ERR_INIT;
         expect_stat(m_drop_class, 1, bytes_of(b.keep));
@@ -433,7 +436,7 @@ module tb_lve_intake_env
       if (bytes_of(b.keep) != 0) expect_stat(m_drop_class, 0, bytes_of(b.keep));
       m_in_packet = !b.last;
       m_dropping  = !b.last;
-    end else if (US && (m_fifo < 2 || (m_index % 2 == 0 && m_ring < 1))) begin
+    end else if (!TRANSMIT && (m_fifo < 2 || (m_index % 2 == 0 && m_ring < 1))) begin
       e.last = 1;
       e.contract = 1;
       e.record = REC_W'(m_record);
@@ -532,16 +535,17 @@ module tb_lve_intake_env
       exp_ops.delete();
       exp_ticks.delete();
       exp_stats.delete();
+      if (!TRANSMIT && s_tready !== 1'b0) fail("receive s_tready_o high in reset");
     end else begin
       compare_outputs();
-      if (!US) begin
-        checks++;
+      checks++;
+      if (TRANSMIT) begin
         if (s_tready !== model_ready(backlog_ok)) begin
           fail($sformatf("s_tready_o %b, expected %b", s_tready, model_ready(backlog_ok)));
         end
         if (s_tvalid && !s_tready) stall_cycles++;
       end else if (s_tready !== 1'b1) begin
-        fail("US s_tready_o low");
+        fail("receive s_tready_o low");
       end
       if (s_tvalid && s_tready) begin
         in_beat_t b;
@@ -549,7 +553,18 @@ module tb_lve_intake_env
         b.keep  = s_tkeep;
         b.last  = s_tlast;
         b.tuser = s_tuser;
+        accept_log.push_back(cycle);
         model_accept(b);
+        if (m_fifo < 0 || m_records < 0 || m_ops < 0 || m_decisions < 0 || m_ring < 0) begin
+          fail($sformatf(
+               "credit overdrawn: FIFO %0d records %0d ops %0d decisions %0d ring %0d",
+               m_fifo,
+               m_records,
+               m_ops,
+               m_decisions,
+               m_ring
+               ));
+        end
       end
       m_fifo += int'(fifo_pop);
       m_records += int'(record_free);
@@ -604,7 +619,7 @@ module tb_lve_intake_env
     end
   end
 
-  // Holds some returns now and then, by time, so that a held DS input
+  // Holds some returns now and then, by time, so that a held transmit input
   // always resumes.
   bit random_holds = 0;
 
@@ -751,6 +766,7 @@ module tb_lve_intake_env
     op_log.delete();
     beat_log.delete();
     stat_log.delete();
+    accept_log.delete();
     accepted_starts = 0;
     stall_cycles = 0;
   endtask
@@ -820,7 +836,7 @@ module tb_lve_intake_env
   task automatic open_frame(logic [47:0] fcnt);
     add_frame_mark(fcnt - 1);
     add_frame_mark(fcnt);
-    if (US) add_burst_mark(3, 0, int'(frame_len));
+    if (BURSTS) add_burst_mark(3, 0, int'(frame_len));
     send();
   endtask
 
@@ -832,30 +848,30 @@ module tb_lve_intake_env
     add_frame_mark(100);  // first after reset
     add_frag(16, 0, 100);
     add_frame_mark(101);  // follows
-    if (US) add_burst_mark(1, 0, 4096);
+    if (BURSTS) add_burst_mark(1, 0, 4096);
     add_frag(16, 0, 101);
     add_frag(16, 16, 6);  // wrong fcnt_low
     add_frame_mark(102);
-    if (US) add_burst_mark(1, 0, 4096);
+    if (BURSTS) add_burst_mark(1, 0, 4096);
     add_frag(16, 0, 102);
     add_frame_mark(48'h7777);  // single corrupted mark
     add_frag(16, 0, 'h7777);
     add_frame_mark(104);  // old sequence resumes
-    if (US) add_burst_mark(1, 0, 4096);
+    if (BURSTS) add_burst_mark(1, 0, 4096);
     add_frag(16, 0, 104);
     add_frame_mark(10);  // restart to a lower count
     add_frag(16, 0, 10);
     add_frame_mark(11);  // restart seen twice
-    if (US) add_burst_mark(1, 0, 4096);
+    if (BURSTS) add_burst_mark(1, 0, 4096);
     add_frag(16, 0, 11);
     add_frame_mark(13);  // one lost mark
-    if (US) add_burst_mark(1, 0, 4096);
+    if (BURSTS) add_burst_mark(1, 0, 4096);
     add_frag(16, 0, 12);  // disagrees, stays unconfirmed
     add_frag(16, 16, 13);  // agrees and confirms
     add_frag(16, 32, 13);
     add_frame_mark(14);
     add_frame_mark(16);  // lost again
-    if (US) add_burst_mark(1, 0, 4096);
+    if (BURSTS) add_burst_mark(1, 0, 4096);
     add_frag(16, 0, 0, 1);  // header error does not confirm
     add_frag(16, 16, 0);
     send();
@@ -863,13 +879,13 @@ module tb_lve_intake_env
     add_frame_mark(500);  // first after reset again
     add_frag(16, 0, 500);
     add_frame_mark(501);
-    if (US) add_burst_mark(1, 0, 4096);
+    if (BURSTS) add_burst_mark(1, 0, 4096);
     add_frag(16, 0, 501);
     send();
     drain();
     begin
       int i = 0;
-      int k = US ? 1 : 0;
+      int k = BURSTS ? 1 : 0;
       want_op(i++, OP_FRAG, ERR_FRAME, 0, 0);
       want_op(i++, OP_FRAME, ERR_NONE, 0, 100);
       want_op(i++, OP_FRAG, ERR_FRAME, 0, 100);
@@ -925,12 +941,12 @@ module tb_lve_intake_env
     add_frag(8, 248, 20);  // ends exactly at the frame length
     send();
     add_frame_mark(21);  // resets the previous end
-    if (US) add_burst_mark(3, 0, 256);
+    if (BURSTS) add_burst_mark(3, 0, 256);
     add_frag(8, 0, 21);
     send();
     drain();
     begin
-      int i = US ? 3 : 2;
+      int i = BURSTS ? 3 : 2;
       want_op(i++, OP_FRAG, ERR_HEADER, 1, 20);
       want_op(i++, OP_FRAG, ERR_DESC, 1, 20);
       want_op(i++, OP_FRAG, ERR_DESC, 1, 20);
@@ -940,7 +956,7 @@ module tb_lve_intake_env
       want_op(i++, OP_FRAG, ERR_DESC, 1, 20);
       want_op(i++, OP_FRAG, ERR_NONE, 1, 20);
       want_op(i++, OP_FRAME, ERR_NONE, 1, 21);
-      if (US) i++;
+      if (BURSTS) i++;
       want_op(i++, OP_FRAG, ERR_NONE, 1, 21);
       want(count_beats(1, 0) == 0, "no length error on as-received fragments");
     end
@@ -1050,8 +1066,8 @@ module tb_lve_intake_env
     end_scenario();
   endtask
 
-  task automatic ds_credit_case(string name, int which);
-    begin_scenario({"DS credits ", name});
+  task automatic transmit_credit_case(string name, int which);
+    begin_scenario({"transmit credits ", name});
     reset_dut();
     open_frame(9);
     hold_fifo = (which == 0);
@@ -1079,9 +1095,9 @@ module tb_lve_intake_env
     end_scenario();
   endtask
 
-  task automatic us_contract_cases();
+  task automatic receive_contract_cases();
     int terminators;
-    begin_scenario("US contract");
+    begin_scenario("receive contract");
     reset_dut();
     open_frame(5);
     idle(10);
@@ -1096,7 +1112,7 @@ module tb_lve_intake_env
     hold_ring = 1;
     add_frame_mark(6);
     add_frame_mark(7);
-    add_burst_mark(3, 0, 4096);
+    if (BURSTS) add_burst_mark(3, 0, 4096);
     add_frag(320, 0, 7);  // 20 blocks into 16 ring slots
     add_frag(16, 320, 7);
     send();
@@ -1119,7 +1135,7 @@ module tb_lve_intake_env
     begin_scenario("not ready");
     reset_dut();
     ready = 0;
-    if (US) begin
+    if (!TRANSMIT) begin
       add_frame_mark(1);
       add_frag(20, 0, 1);
       add_frag(8, 24, 1);
@@ -1135,11 +1151,202 @@ module tb_lve_intake_env
     end
     idle(5);
     want(beat_log.size() == 0, "nothing taken before ready");
-    if (US) want(count_stats(ERR_INIT, 1) == 2 && stat_bytes(ERR_INIT) == 28, "init drops counted");
+    if (!TRANSMIT) begin
+      want(count_stats(ERR_INIT, 1) == 2 && stat_bytes(ERR_INIT) == 28, "init drops counted");
+    end
     ready = 1;
-    if (!US) wait (tx.size() == 0 && !s_tvalid);
+    if (TRANSMIT) wait (tx.size() == 0 && !s_tvalid);
     drain();
-    if (!US) want(beat_log.size() == 1, "mark taken once ready");
+    if (TRANSMIT) want(beat_log.size() == 1, "mark taken once ready");
+    end_scenario();
+  endtask
+
+  // BURST-FRAMED TRANSMIT
+  // Checks every fragment op from index first on: good, in a good burst of owner 0
+  function automatic void want_good_burst_frags(int first, int frags);
+    int seen = 0;
+    for (int i = first; i < op_log.size(); i++) begin
+      if (op_log[i].kind == OP_FRAG) begin
+        seen++;
+        want(op_log[i].err == ERR_NONE && op_log[i].burst_valid && op_log[i].burst_onu == 0,
+             $sformatf(
+             "fragment op %0d is %s, burst_valid %b, owner %0d",
+             i,
+             op_log[i].err.name(),
+             op_log[i].burst_valid,
+             op_log[i].burst_onu
+             ));
+      end else if (op_log[i].kind == OP_BURST) begin
+        want(op_log[i].burst_valid, $sformatf("burst op %0d is good", i));
+      end
+    end
+    want(seen == frags, $sformatf("%0d of %0d fragment ops", seen, frags));
+  endfunction
+
+  task automatic burst_backpressure_case();
+    int first;
+    begin_scenario("backpressure in a burst");
+    reset_dut();
+    add_frame_mark(29);
+    add_frame_mark(30);
+    add_burst_mark(0, 0, 2048);
+    send();
+    drain();
+    first = op_log.size();
+    fork
+      begin
+        for (int f = 0; f < 40; f++) add_frag(48, 48 * f, 30);
+        send();
+      end
+      begin
+        hold_ring = 1;
+        idle(80);
+        hold_ring = 0;
+        hold_fifo = 1;
+        idle(80);
+        hold_fifo = 0;
+        hold_ops  = 1;
+        idle(80);
+        hold_ops = 0;
+        backlog_percent = 30;
+      end
+    join
+    drain();
+    backlog_percent = 100;
+    want(stall_cycles > 0, "the input was held inside the burst");
+    want_good_burst_frags(first, 40);
+    end_scenario();
+  endtask
+
+  // Every beat of a burst that follows an idle gap is taken in the cycle it
+  // is offered, and the fragment beats follow each other with no bubble.
+  task automatic burst_after_gap_case();
+    int first_accept;
+    int first_op;
+    begin_scenario("burst after a gap");
+    reset_dut();
+    add_frame_mark(50);
+    add_frame_mark(51);
+    add_burst_mark(0, 0, 512);
+    for (int f = 0; f < 4; f++) add_frag(64, 64 * f, 51);
+    send();
+    idle(60);
+    want(stall_cycles == 0, "first burst at full rate");
+    first_accept = accept_log.size();
+    first_op = op_log.size();
+    add_burst_mark(0, 1024, 1024);
+    for (int f = 0; f < 8; f++) add_frag(64, 1024 + 64 * f, 51);
+    send();
+    drain();
+    want(stall_cycles == 0, "no stall after the gap");
+    want(accept_log.size() == first_accept + 1 + 64, "mark and 64 beats taken");
+    if (accept_log.size() == first_accept + 1 + 64) begin
+      want(accept_log[first_accept+1] - accept_log[first_accept] == 2,
+           "first beat taken at the first packet start allowed after the mark");
+      want(accept_log[first_accept+64] - accept_log[first_accept+1] == 63, "one beat every cycle");
+    end
+    want_good_burst_frags(first_op, 8);
+    end_scenario();
+  endtask
+
+  task automatic bursts_per_frame_case();
+    begin_scenario("bursts per frame");
+    reset_dut();
+    frame_len = 2048;
+    add_frame_mark(60);
+    add_frame_mark(61);
+    add_burst_mark(0, 0, 256);
+    add_frag(64, 0, 61);
+    add_frag(64, 64, 61);
+    add_burst_mark(0, 512, 128);
+    add_frag(128, 512, 61);
+    add_frag(16, 704, 61);  // between bursts
+    add_burst_mark(0, 1024, 64);
+    add_frag(64, 1024, 61);
+    add_burst_mark(0, 1088, 512);  // starts where the last one ended
+    add_frag(40, 1088, 61);
+    add_frag(8, 1600, 61);  // past its end
+    add_frame_mark(62);
+    add_frag(8, 0, 62);  // the frame mark closed the burst
+    add_burst_mark(0, 0, 64);
+    add_frag(56, 8, 62);
+    send();
+    drain();
+    begin
+      int i = 2;
+      want_op(i, OP_BURST, ERR_NONE, 1, 61);
+      want(op_log[i++].burst_valid, "first burst");
+      want_op(i++, OP_FRAG, ERR_NONE, 1, 61);
+      want_op(i++, OP_FRAG, ERR_NONE, 1, 61);
+      want(op_log[i++].burst_valid, "second burst");
+      want_op(i++, OP_FRAG, ERR_NONE, 1, 61);
+      want_op(i++, OP_FRAG, ERR_BURST, 1, 61);
+      want(op_log[i++].burst_valid, "third burst");
+      want_op(i++, OP_FRAG, ERR_NONE, 1, 61);
+      want(op_log[i++].burst_valid, "fourth burst");
+      want_op(i++, OP_FRAG, ERR_NONE, 1, 61);
+      want(op_log[i-1].burst_valid && op_log[i-1].burst_onu == 0, "owner 0");
+      want_op(i++, OP_FRAG, ERR_BURST, 1, 61);
+      want_op(i++, OP_FRAME, ERR_NONE, 1, 62);
+      want_op(i++, OP_FRAG, ERR_BURST, 1, 62);
+      want(op_log[i++].burst_valid, "burst of the next frame");
+      want_op(i++, OP_FRAG, ERR_NONE, 1, 62);
+      want(op_log.size() == i, "op count");
+    end
+    frame_len = 4096;
+    end_scenario();
+  endtask
+
+  // Burst marks and one-beat fragments alternate, one packet every two
+  // cycles, first with prompt returns and then with op returns held now and
+  // then. Every packet must give its op, and a mark must wait for its credit.
+  task automatic mark_alternation_case();
+    int first;
+    int packets = 0;
+    begin_scenario("marks alternating with one-beat fragments");
+    reset_dut();
+    frame_len = 8192;
+    add_frame_mark(80);
+    add_frame_mark(81);
+    send();
+    drain();
+    first = op_log.size();
+    for (int p = 0; p < 100; p++) begin
+      add_burst_mark(0, 16 * p, 8);
+      add_frag(8, 16 * p, 81);
+      packets += 2;
+    end
+    send();
+    drain();
+    want(stall_cycles == 0, "one packet every two cycles with prompt returns");
+    if (accept_log.size() > 3) begin
+      longint span = accept_log[accept_log.size()-1] - accept_log[2];
+      want(span == 2 * (longint'(accept_log.size()) - 3), "a packet start every two cycles");
+    end
+    fork
+      begin
+        for (int p = 100; p < 300; p++) begin
+          add_burst_mark(0, 16 * p, 8);
+          add_frag(8, 16 * p, 81);
+          packets += 2;
+        end
+        send();
+      end
+      begin
+        for (int k = 0; k < 10; k++) begin
+          idle(20);
+          hold_ops = 1;
+          idle(12);
+          hold_ops = 0;
+        end
+      end
+    join
+    drain();
+    want(stall_cycles > 0, "held op returns stall the marks");
+    want(op_log.size() - first == packets, $sformatf(
+         "%0d ops for %0d packets", op_log.size() - first, packets));
+    want_good_burst_frags(first, packets / 2);
+    frame_len = 4096;
     end_scenario();
   endtask
 
@@ -1149,7 +1356,7 @@ module tb_lve_intake_env
     int offset = 0;
     begin_scenario("random");
     reset_dut();
-    gap_max = US ? 3 : 1;
+    gap_max = TRANSMIT ? 1 : 3;
     return_percent = 60;
     backlog_percent = 80;
     frame_len = 2048;
@@ -1162,8 +1369,8 @@ module tb_lve_intake_env
         count = (r == 0) ? 48'({$urandom, $urandom}) : (r == 1) ? count + 48'd2 : count + 48'd1;
         add_frame_mark(count);
         offset = 0;
-        if (US) add_burst_mark($urandom_range(127), 0, $urandom_range(1, 4) * 512);
-      end else if (US && choice < 12) begin
+        if (BURSTS) add_burst_mark($urandom_range(127), 0, $urandom_range(1, 4) * 512);
+      end else if (BURSTS && choice < 12) begin
         add_burst_mark($urandom_range(127), offset + 8 * $urandom_range(0, 3), 8 * $urandom_range(
                        0, 80));
       end else begin
@@ -1223,17 +1430,26 @@ module tb_lve_intake_env
     descriptor_cases();
     length_cases();
     init_cases();
-    if (US) begin
+    if (BURSTS) begin
       burst_cases();
-      us_contract_cases();
     end else begin
       ds_burst_mark_case();
-      ds_credit_case("FIFO", 0);
-      ds_credit_case("records", 1);
-      ds_credit_case("op queue", 2);
-      ds_credit_case("decisions", 3);
-      ds_credit_case("ring", 4);
-      ds_credit_case("backlog", 5);
+    end
+    if (TRANSMIT) begin
+      transmit_credit_case("FIFO", 0);
+      transmit_credit_case("records", 1);
+      transmit_credit_case("op queue", 2);
+      transmit_credit_case("decisions", 3);
+      transmit_credit_case("ring", 4);
+      transmit_credit_case("backlog", 5);
+    end else begin
+      receive_contract_cases();
+    end
+    if (TRANSMIT && BURSTS) begin
+      burst_backpressure_case();
+      burst_after_gap_case();
+      bursts_per_frame_case();
+      mark_alternation_case();
     end
     random_traffic(3000);
     done_o = 1;
