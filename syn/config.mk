@@ -17,6 +17,7 @@ export ADDITIONAL_LIBS = $(foreach macro,$(LVE_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export POST_MACRO_PLACE_TCL = $(DESIGN_DIR)/macro_tracks.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(DESIGN_DIR)/macro_pin_strips.tcl
 
 # FLOORPLAN
 export CORE_UTILIZATION = 40
