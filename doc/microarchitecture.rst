@@ -21,7 +21,10 @@ the combine stage, so every decision is known before the first byte leaves.
 
 Port-direction ``pd = 2 * port + dir`` with dir 0 for DS and 1 for US. Types
 are in ``lve_pkg``. Every unit takes ``CFG`` and, where it serves one
-direction, ``DIR``.
+direction, ``DIR``. A unit of one direction asks ``dir_is_tx(CFG.role, DIR)``
+whether it transmits or receives, and tests ``DIR`` itself only for what
+follows the line: burst framing on US, the counter block's direction bit and
+the broadcast context on DS.
 
 Timing contract
 ---------------
@@ -45,8 +48,8 @@ cycle stamp is an 8-bit counter from the top, the same value in every unit.
 Credits
 -------
 
-The intake owns one counter per credit and stops accepting (DS) or starts the
-contract rule (US) when one runs out. Each return is a one-cycle pulse, at
+The intake owns one counter per credit and stops accepting (transmit) or
+starts the contract rule (receive) when one runs out. Each return is a one-cycle pulse, at
 most one per source per cycle.
 
 ============  ===================  ===================  =============================
@@ -54,14 +57,14 @@ credit        taken by the intake  returned by           pulse
 ============  ===================  ===================  =============================
 FIFO entry    every beat           combine               ``fifo_pop``
 record        every fragment       combine               ``record_free`` (last beat gone)
-op queue      every fragment/mark  port control          ``op_pop``
+op queue      every packet start   port control          ``op_pop``
 decision      every fragment       CB generator          ``dec_pop``
 ring slot     every tick           CB generator          ``ring_cancel`` (block not requested)
 ring slot                          combine               ``ring_free`` (slot freed)
-DS backlog    every DS tick        keystream scheduler   granted or cancelled (internal)
+tx backlog    every transmit tick  keystream scheduler   granted or cancelled (internal)
 ============  ===================  ===================  =============================
 
-The US FIFO keeps one entry in reserve for a contract terminator.
+The receive FIFO keeps one entry in reserve for a contract terminator.
 
 Unit interfaces
 ---------------
@@ -74,20 +77,20 @@ the length rule and the credits.
 port                  dir   meaning
 ====================  ====  =============================================
 s_tvalid_i ...        in    the input stream, TUSER as ``lve_tuser_t``
-s_tready_o            out   DS only, tied high and unused on US
+s_tready_o            out   transmit: the credits; receive: high out of reset
 ready_i               in    engine initialized and self-test passed
 frame_len_i           in    frame length register of the direction
 stamp_i               in    cycle stamp
 op_valid_o, op_o      out   ``lve_op_t`` to the port's merge lane
 op_pop_i              in    credit return
 beat_valid_o, beat_o  out   ``lve_beat_t`` to the combine unit
-tick_valid_o, tick_o  out   ``lve_tick_t`` to the CB generator (and DS backlog)
+tick_valid_o, tick_o  out   ``lve_tick_t`` to the CB generator (and tx backlog)
 fifo_pop_i            in    credit returns
 record_free_i         in
 dec_pop_i             in
 ring_cancel_i         in
 ring_free_i           in
-backlog_ok_i          in    DS: the engine backlog has room for this cycle
+backlog_ok_i          in    transmit: the engine backlog has room this cycle
 stat_valid_o, stat_o  out   ``lve_stat_ev_t`` for drops seen at intake
 ====================  ====  =============================================
 
@@ -95,8 +98,9 @@ Records are numbered by a running fragment counter modulo the record count,
 so the combine unit and CB generator see them in order. Marks take a FIFO
 entry and an op but no record.
 
-``lve_port_ctrl #(CFG)``, one per port, merges US, DS and command ops (US
-first, then DS, then commands; a command that has waited 8 cycles goes next)
+``lve_port_ctrl #(CFG)``, one per port, merges receive, transmit and command
+ops (receive first, then transmit, then commands; a command that has waited 8
+cycles goes next)
 into one in-order pipeline: hash, classify (``lve_pid_classifier``), select
 (``lve_switch_sched``), key (``lve_key_store``), check (the key store's
 decoder, two ``lve_reuse_guard``) and decide. Scrub reads and repairs of
@@ -114,7 +118,7 @@ us_op_pop_o             out   credit return to the US intake
 cmd_valid_i, cmd_i      in    ``lve_cmd_t``, held until cmd_ready_o
 cmd_ready_o             out
 rsp_valid_o, rsp_o      out   ``lve_cmd_rsp_t``, one pulse per command
-us_policy_i             in    US policy bits, one per class
+rx_policy_i             in    receive policy bits, one per class
 ds_dec_valid_o          out   ``lve_decision_t`` per fragment, in order
 ds_dec_o                out
 us_dec_valid_o          out
@@ -143,15 +147,15 @@ dec_valid_i, dec_i  in    ``lve_decision_t``
 req_valid_o, req_o  out   ``lve_ks_req_t`` to the scheduler
 req_ready_i         in
 dec_pop_o           out   decision credit return
-cancel_o            out   ring credit return, and DS backlog return
+cancel_o            out   ring credit return, and tx backlog return
 ==================  ====  ===========================================
 
 ``lve_ks_sched #(CFG)`` keeps a short queue per port-direction and grants up
-to ``CFG.pipelines`` requests a cycle, earliest deadline first, US before DS
-on equal deadlines, then by rotating port order, at most one per
-port-direction. A US request already past its deadline is discarded and
-reported to the combine unit. It also keeps the DS backlog and the issued
-count of every pipeline.
+to ``CFG.pipelines`` requests a cycle, earliest deadline first, receive before
+transmit on equal deadlines, then by rotating port order, at most one per
+port-direction. A receive request already past its deadline is discarded and
+reported to the combine unit, and a transmit request never is. It also keeps
+the transmit backlog and the issued count of every pipeline.
 
 ``lve_aes_pipe #(tag_t)``, ``CFG.pipelines`` instances, one block per cycle,
 latency ``AES_LATENCY``, tag ``lve_ks_tag_t``.
@@ -170,7 +174,7 @@ dec_valid_i, dec_i  in    ``lve_decision_t``
 ks_valid_i          in    keystream block for ``ks_slot_i``
 ks_slot_i, ks_i     in
 discard_valid_i     in    the request for ``discard_slot_i`` was dropped
-m_t*                out   the output stream, m_tready_i on DS only
+m_t*                out   the output stream, m_tready_i on transmit only
 fifo_pop_o          out   credit returns
 record_free_o       out
 ring_free_o         out
@@ -397,8 +401,8 @@ decide stage. Their read, compare and update are one stage later as a whole,
 so their forwarding is unchanged and their proof still applies.
 
 A fragment whose read is uncorrectable is a key error, and its class wins over
-reuse. It moves no mark, and US flags or drops it by the policy bit of the key
-class. The sweeps and the loads share one encoder, and a load XORs the
+reuse. It moves no mark, and receive flags or drops it by the policy bit of
+the key class. The sweeps and the loads share one encoder, and a load XORs the
 injection mask into its codeword when the port is armed.
 
 Poisoning and counting
@@ -465,29 +469,39 @@ Merge wait and latency
 
 The merge wait of an op is counted from the first cycle its lane could pop
 it. We bounded it by an exhaustive search of the merge's states under the rate
-contract: DS ops at least 2 cycles apart, US ops at least 3 cycles apart and
-at most one every 3.41 cycles, one command of the port at a time, and a
-repair offered whenever the merge is free.
+contract (``dv/unit/port_ctrl/merge_wait.c``, run by hand): transmit ops at
+least 2 cycles apart, marks included, receive ops at least 3 cycles apart and
+at most one every 3.41 cycles, one command of the port at a time, a command
+after the previous one by 10 cycles and a key load by 17, and a repair offered
+whenever the merge is free. The merge ranks receive first in both roles, so
+the ONU's merge is the OLT's with DS and US swapped, and the same figures
+hold for both. The ONU's transmit lane carries burst marks as well as
+fragments, and each takes an op-queue entry, which the search's spacing of 2
+cycles already covers.
 
-* Without repairs a DS op waits at most 2 cycles and a US op 1.
+* Without repairs a transmit op waits at most 2 cycles and a receive op 1.
 * A repair's two empty slots delay the ops that arrive behind it by 2 cycles.
   The backlog they leave can keep the lanes busy while a key load that
   arrived in the same cycles reaches its age of 8, and the load, its bubble
-  and a US op then delay a DS op once more. A DS op waits at most 5 cycles
-  and a US op 2.
-* At most 4 DS ops are accepted and not yet merged, and at most one US op
-  waits, so op queues of 4 entries stay enough and DS never stalls on them.
+  and a receive op then delay a transmit op once more. A transmit op waits at
+  most 5 cycles and a receive op 2 (267,213 states).
+* At most 4 transmit ops are accepted and not yet merged, and at most one
+  receive op waits, so op queues of 4 entries stay enough and transmit never
+  stalls on them.
 
 The decision leaves ``1 + w + 7`` cycles after the op push, at most 13 for
-DS. From the first beat in cycle ``t``, a DS decision is out by ``t + 15``
-(``t + 12`` when no repair is involved). The CB generator requests block 0
-two cycles later, and the request can enter a pipeline in ``t + 19``, so the
-keystream scheduler keeps 4 cycles of slack for block 0 against its deadline
-``t + 23``. This was 8 cycles before the check stage.
+transmit. From the first beat in cycle ``t``, a transmit decision is out by
+``t + 15`` (``t + 12`` when no repair is involved). The CB generator requests
+block 0 two cycles later, and the request can enter a pipeline in ``t + 19``,
+so the keystream scheduler keeps 4 cycles of slack for block 0 against its
+deadline ``t + 23``. This was 8 cycles before the check stage. A receive
+decision is out by ``t + 12``, which leaves 7 cycles.
 
 The unit test measures waits at the contract's rates with repairs forced by
-flips and a scrub read due every cycle: DS 3, US 2, decisions at most 11
-cycles after the push.
+flips and a scrub read due every cycle, in both roles: transmit 3, receive 2,
+decisions at most 11 cycles after the push. With the ONU's transmit lane
+alternating burst marks and one-beat fragments at one packet every two
+cycles, no receive op finds its queue full.
 
 Scrub and repair wait
 ~~~~~~~~~~~~~~~~~~~~~
@@ -647,6 +661,12 @@ Flow settings
 * After the macros are placed, ``syn/macro_tracks.tcl`` moves each macro by
   less than one M5 pitch (48 nm) in x, so that its pin column lies midway
   between two M5 tracks. The halo stays at 2 um.
+* Before pin access is computed (``PRE_GLOBAL_ROUTE_TCL``),
+  ``syn/macro_pin_strips.tcl`` blocks V4 over the strip between each
+  register file's pin edge and its own M4 obstruction, 100 nm deep over the
+  full height of the macro. The router then reaches every pin on M4 from
+  outside the macro. The depth is taken from the macro's LEF. The
+  ``fakeram`` macros have no such gap and get no blockage.
 * ``syn/hold_kinds.tcl`` counts the hold misses at BC by kind, after the clock
   tree and before the hold repair, into ``4_hold_kinds.rpt``.
   ``syn/final_figures.tcl`` writes slack per corner, unrouted nets, cells,
@@ -673,39 +693,40 @@ which holds six of them. Its first run left 272 markers, every one along the
 pin edge of a single macro, on M4 (spacing, end of line, corner spacing and
 67 shorts) against the macro's own ``VDD`` and ``VSS`` strips.
 
-The register files have their 212 pins on M4 along one edge. Their M4 supply
-strips end 48 nm inside that edge, beside every fourth pin, and their M4
-obstruction starts only 100 nm inside it. The router uses the open strip of
-M4 between the pins and the obstruction in two ways:
+Both register files have their signal pins on M4 along one edge, 24 nm deep
+(212 pins on ``fakeregfile_128x64``, 210 on ``fakeregfile_64x64``). Their M4
+supply strips start 48 nm (128x64) or 96 nm (64x64) inside that edge, and
+their M4 obstruction starts only 100 nm inside it. The router used the open
+strip of M4 between the pins and the obstruction in two ways:
 
-* Where an M5 track runs through a pin, it drops a via straight from M5 onto
-  the pin, and the via's landing on M4 comes within the spacing of the supply
-  strip. The macro placer leaves a macro at any x, so whether a macro breaks
-  depends on where its pin column falls against the 48 nm track pitch, and
-  the count varies from run to run. Every macro that broke had an M5 track 5
-  to 11 nm inside its pin column, and the DEF shows a ``VIA45`` on the pin.
-  ``syn/macro_tracks.tcl`` now centres every pin column between two tracks.
-* Where the channel in front of the pins is crowded, the router comes down
-  from M5 through a via inside the macro, 84 nm from its edge between two
-  supply strips, and runs on M4 to the pin. This left 3 markers on one net in
-  the whole build, where the pins of a context RAM faced the back of the
-  other one across 2.3 um. A 5 um halo did not cure it. One run of the whole
-  build was then clean, but the port control unit left 3 markers of the same
-  kind at a context RAM whose pins faced the other one across 5.1 um, and the
-  whole build without key store protection left 3 again, so the halo went
-  back to 2 um.
+* Where an M5 track ran through a pin, it dropped a via straight from M5
+  onto the pin, and the via's landing on M4 came within the spacing of the
+  supply strip. Every macro that broke had an M5 track 5 to 11 nm inside its
+  pin column. ``syn/macro_tracks.tcl`` centres every pin column between two
+  tracks, which cured this kind.
+* Where the channel in front of the pins was crowded, it came down from M5
+  through a via inside the macro, 84 nm from its edge between two supply
+  strips, and ran on M4 to the pin. Neither the track alignment nor a halo of
+  up to 5 um cured this kind. On the RTL of release 1.1, before the
+  blockage, it left 3 markers (1 short) in the port control unit and 6 (2
+  shorts) in the whole build.
 
-Two settings that we tried did not help. With an 8 um halo (before the track
+Two other settings did not help. With an 8 um halo (before the track
 alignment) another macro of the port control unit broke, with 345 markers.
 The macro-aware grid of the platform (``BLOCKS_grid_strategy.tcl``, with a
-ring and 2 um of core margin) left 426 markers at one macro's pin edge. The
-M5 straps of the flat grid do run across the macros, but no marker lay at a
-strap.
+ring and 2 um of core margin) left 426 markers at one macro's pin edge.
 
-The second kind remains. The next step is an obstruction on M4 (or on the
-via layer above it) over the strip between a register file's pins and its
-own obstruction, so that the router reaches the pins from outside the macro
-only.
+``syn/macro_pin_strips.tcl`` now places a V4 blockage over the strip from
+the pin edge to the macro's M4 obstruction (0 to 100 nm inside the macro,
+the whole height). No V4 cut can then lie over the pin or the strip, and
+every pin is reached on M4 from outside the macro. The blockage is added
+before the global route, so that pin access sees it. It closes both kinds,
+so the register files are still placed by the macro placer. The first run
+of the port control unit with the blockage had no marker. A scan of the
+routed DEF of every run in the table below found no V4 cut inside a blocked
+strip (6 register files in port control, 2 in combine and 16 in the whole
+build).
+
 
 Hold repair
 ~~~~~~~~~~~
@@ -745,73 +766,68 @@ tree.
 
 With both changes the port control unit had no hold miss at BC before the
 repair. The buffers that remain pad the ends that meet hold by less than the
-5 ps margin, or miss at WC, and at most 1.9 % of a run's cells are hold
-buffers (0.6 % in the whole build). Only the AES pipeline and the whole
+5 ps margin, or miss at WC, and at most 1.2 % of a run's cells are hold
+buffers (0.7 % in the whole build). Only the AES pipeline and the whole
 build had misses at BC before the repair.
 
 ============  ========================  =====  ==========
 run           kind                      count  worst (ps)
 ============  ========================  =====  ==========
 aes_pipe      input to register         97     -4.76
-whole         input to register         25     -13.53
-whole         register to macro         17     -5.15
+whole         register to macro         78     -12.80
 ============  ========================  =====  ==========
 
 Results
 ~~~~~~~
 
-Slack is after extraction of the routed layout, in ps, the worst at each
-corner. Total negative slack is 0 in every run, and every net is routed.
-Wall time is that of the flow alone, with 4 threads on a shared machine.
+All runs are on the RTL of release 1.1 (VERSION 0x00010100), before the
+build roles were added. The unit rows come from one ``make pnr``, the whole
+row from ``make pnr-whole``. Slack is after
+extraction of the routed layout, in ps, the worst at each corner. Total
+negative slack is 0 in every run, and every net is routed. Wall time is that
+of the flow alone, with 3 threads on a shared machine, and varies with its
+load.
 
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
 run         cells    macros  setup WC  hold WC  setup BC  hold BC  DRC   hold  core area    wall
                                                                          bufs  (um^2)       (s)
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
-intake      3,278    0       225.33    4.88     860.27    7.39     0     22    1,006.5      89
-port_ctrl   44,017   11      196.05    23.80    835.85    13.27    0     909   29,785.2     165
-cb_gen      17,041   0       263.20    42.69    1,056.71  15.73    0     45    5,884.0      82
-ks_sched    12,020   0       451.18    21.29    963.70    10.91    0     66    3,442.3      72
-aes_pipe    47,167   0       338.00    19.28    1,109.29  10.49    0     531   16,062.5     127
-combine     34,711   2       658.93    29.86    1,079.27  16.76    0     8     13,068.6     154
-err_stats   22,899   0       233.43    26.22    866.94    16.55    0     30    9,249.4      111
-regs        5,556    0       227.37    15.50    729.78    11.55    0     34    1,737.9      61
-whole       351,297  26      160.48    40.19    699.31    13.72    3     2174  155,862.3    911
+intake      3,278    0       225.33    4.88     860.27    7.39     0     22    1,006.5      70
+port_ctrl   43,552   11      153.72    15.95    833.87    12.39    0     380   29,720.0     257
+cb_gen      17,041   0       263.20    42.69    1,056.71  15.73    0     45    5,884.0      221
+ks_sched    12,020   0       451.18    21.29    963.70    10.91    0     66    3,442.3      253
+aes_pipe    47,167   0       338.00    19.28    1,109.29  10.49    0     531   16,062.5     499
+combine     34,711   2       658.93    29.87    1,079.39  16.76    0     8     13,068.6     244
+err_stats   22,899   0       233.43    26.22    866.94    16.55    0     30    9,249.4      318
+regs        5,556    0       227.37    15.50    729.78    11.55    0     34    1,737.9      99
+whole       396,650  26      192.07    14.90    697.15    12.20    0     2886  171,165.1    1849
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
 
-The statistics unit holds the 49 clock gates of the layout build, which the
-flow and the equivalence check take with no setting of their own. Every unit
-meets every criterion in the runs of the table. The intake, port control
-and register rows come from runs on the RTL with key store protection, the
-port control row from the RTL before the last change to the key store (its
-load bits set from the write registers), and the other units did not change
-after their runs. On this release's RTL the port control unit left 3 markers
-(1 short) of the same kind as the whole build's, at the pin edge of a
-context RAM, so that run has no signed-off figures, and ``make pnr`` fails on
-it.
+Every run meets every criterion, and the layout check passed on all 8 units
+and on the whole build. The statistics unit holds the 49 clock gates of the
+layout build, which the flow and the equivalence check take with no setting
+of their own.
 
-The whole build misses by the router markers above. Its row comes from a run
-before key store protection, with an earlier RTL of the statistics unit
-(328,454 cells in synthesis). On the RTL with the clock gates but without
-key store protection, with the 5 um halo, it left 3 markers of the same kind
-at a context RAM of port 0, with setup slack 200.72 ps at WC, hold slack
-5.48 ps at BC and 1,805 hold buffers in 349,843 cells. On the RTL of this
-release (371,887 cells in synthesis, met with 87 ps by the synthesis
-estimate) with the 2 um halo it left 6 markers, 2 of them shorts, at the pin
-edges of two register files of port 0 (a context RAM and a high-water RAM),
-so the flow refused extraction and the run has no signed-off slack and no
-routed netlist. Before the hold repair that run had 139 hold misses at BC,
-127 of them register to macro, the worst -19.75 ps.
+The whole build synthesized to 372,020 cells (met with 54 ps by the
+synthesis estimate). Before the hold repair it had 78 hold misses at BC, all
+register to macro, the worst -12.80 ps. The repair added 2,886 hold buffers,
+0.7 % of its cells. Of the units only the AES pipeline had misses at BC
+before the repair (97, input to register, the worst -4.76 ps), and no unit
+needed more than 1.2 % of its cells as hold buffers.
+
+``make gate`` with ``GATE_NETLIST`` set to the routed netlist of the whole
+build passed both runs: the random test of ``test-top-layout`` (seed 3,
+63,761 checks, 124 s) and the reset check (8,350 checks, 26 s).
+
 
 Equivalence of the routed netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The equivalence check proved every routed unit equal to its RTL, the macros
-compared at their pins (11 in port control, 2 in combine), each in under a
-minute. It proved the routed netlist of the whole build without key store
-protection (the run with the 5 um halo) equal to its RTL, with the 26 macros
-compared at their pins, in about 2.5 minutes. The run on the RTL of this
-release left no routed netlist to prove.
+The equivalence check proved every routed netlist of these runs equal to
+its RTL, the macros compared at their pins. Each unit took at most a minute
+(11 macros in port control, 2 in combine). The whole build, with its 26
+macros, took about 10 minutes on the loaded machine (``make pnr`` and
+``make pnr-whole``, which run the check after the flow).
 
 The reference of the layout build holds one constant x, which the reference
 writer reports as ``x Const in lve_top_layout``, and the job then takes every
