@@ -142,14 +142,18 @@ module lve_key_store #(
   logic [1:0] bcast_fresh_q;
   logic [1:0] bcast_poisoned_q;
   unicast_t pair_row;
+  unicast_t pair_row_b;
   unicast_t stale_row;
 
   assign pair_row = unicast_t'(row_of(1'b0, onu_i, 1'b0));
   assign stale_row = unicast_t'(row_of(1'b0, onu_i, stale_slot_i));
 
-  assign slot_valid_o = bcast_i ? bcast_valid_q : valid_q[pair_row+:2];
-  assign slot_fresh_o = bcast_i ? bcast_fresh_q : fresh_q[pair_row+:2];
-  assign slot_poisoned_o = bcast_i ? bcast_poisoned_q : poisoned_q[pair_row+:2];
+  // Slot B is read at the odd row by its own index, so that no select can
+  // reach past the last row.
+  assign pair_row_b = pair_row | unicast_t'(1);
+  assign slot_valid_o = bcast_i ? bcast_valid_q : {valid_q[pair_row_b], valid_q[pair_row]};
+  assign slot_fresh_o = bcast_i ? bcast_fresh_q : {fresh_q[pair_row_b], fresh_q[pair_row]};
+  assign slot_poisoned_o = bcast_i ? bcast_poisoned_q : {poisoned_q[pair_row_b], poisoned_q[pair_row]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
