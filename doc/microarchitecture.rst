@@ -544,6 +544,72 @@ read slot reaches the check RAM's read mux through the last address
 multiplexer only, because the write address is chosen from flops, and the
 merge takes a scrub read or repair on flops and lane states alone.
 
+ONU build
+---------
+
+The ONU build is ``lve_top`` with ``LVE_CFG_ONU`` (wrapper ``lve_top_onu``):
+role ONU, one port, one pipeline, one ONU context and 16 classifier rows. It
+is the same RTL as the OLT builds. Each unit of one direction asks whether it
+transmits or receives, and the answer swaps with the role.
+
+============  ==========================================  ==========================================
+unit          transmit                                    receive
+============  ==========================================  ==========================================
+intake        TREADY from the credits, every packet start  never stalled, contract rule when room
+              takes an op-queue credit                    runs out, FIFO reserve of one
+port control  the context's active slot, fails closed     key index with grace, RX_POLICY
+merge         second                                      first
+CB generator  never discards                              discards a request whose beat has left
+scheduler     counted in the backlog, second on a tie     first on a tie, late requests dropped
+combine       honours TREADY, faulty fragments dropped    TREADY ignored, flag or drop by policy
+============  ==========================================  ==========================================
+
+The intake takes two properties from its direction. Whether it transmits
+decides the handshake and what happens when room runs out. A transmit input
+holds TREADY low until every credit a packet start could need has room, so a
+mark waits like a fragment and nothing is dropped for room. A receive input
+is never stalled. It drops a fragment start that finds no room (class
+contract, or init before the engine is ready), cuts a fragment with a null
+terminator when a later beat finds none, and discards a mark without room.
+The line direction alone decides framing. On US the frame tracker opens
+burst windows, applies check 4 and fills ``burst_valid`` and ``burst_onu``
+for check 6. So the ONU's transmit lane is credit-paced and burst-framed, and
+its receive lane is line-paced with frame marks only. A transmit lane takes
+one beat per cycle and a packet start every two cycles, also for the first
+packet of a burst after an idle gap. On the OLT the transmit lane keeps the
+DS code as it was: an equivalence run of the old and new intake in the
+default configuration (Yosys ``equiv_induct``, by hand) found DS equal and
+US equal but for ``s_tready_o`` in reset, which is now the reset itself.
+
+The receive TREADY is the synchronized reset, so it is low only in reset and
+needs no flop. The top level asserts that it is high out of reset, and that
+the TREADY input of a receive output is high.
+
+The switch scheduler keeps each context's active slots and taken bits by
+transmit and receive. The transmit take clears the old slot's fresh bit, and
+the grace window, its end and its refusals belong to the receive direction.
+The broadcast context is used on DS, which is the ONU's receive direction,
+and its US half is taken by the existing rule on the US confirmed count.
+Port control and the register block both refuse a command that names a
+unicast ONU at or above ``CFG.onus``, so no such command reaches the
+classifier or the switch scheduler.
+
+The key store keeps the 9-bit row numbering of the OLT, so the code, the row
+maps and the wrong-row guarantee are unchanged. Its unicast arrays hold only
+rows 0 and 1 (2 x 128 key bits and 2 x 16 check bits, both flops by the
+wrapper's rule), and the broadcast rows stay in flops. The valid, fresh and
+poisoned bits are one flop per row. The scrubber walks rows 0, 1, 256 and 257
+and counts a pass after four reads. The reuse guards keep two flop rows of
+marks per direction beside the two broadcast marks. The classifier is 4 ways
+of 16 rows in flops, addressed by the low four bits of each H3 hash, and
+CMD_READ reports that row zero-extended. The zeroize sweep takes 2 cycles and
+the clearing sweep out of reset 16.
+
+``make synth SYNTH_TOP=lve_top_onu`` gives 177,108 cells, 43,966 of them
+registers, and two ``fakeregfile_64x64`` macros (the transmit delay line),
+and meets the 1.876 ns clock with 38 ps to spare by the synthesis tool's
+estimate of the layout. Its latest path lies inside an AES round.
+
 Timing
 ------
 
