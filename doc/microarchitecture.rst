@@ -552,17 +552,17 @@ role ONU, one port, one pipeline, one ONU context and 16 classifier rows. It
 is the same RTL as the OLT builds. Each unit of one direction asks whether it
 transmits or receives, and the answer swaps with the role.
 
-============  ==========================================  ==========================================
-unit          transmit                                    receive
-============  ==========================================  ==========================================
-intake        TREADY from the credits, every packet start  never stalled, contract rule when room
-              takes an op-queue credit                    runs out, FIFO reserve of one
-port control  the context's active slot, fails closed     key index with grace, RX_POLICY
-merge         second                                      first
-CB generator  never discards                              discards a request whose beat has left
-scheduler     counted in the backlog, second on a tie     first on a tie, late requests dropped
-combine       honours TREADY, faulty fragments dropped    TREADY ignored, flag or drop by policy
-============  ==========================================  ==========================================
+============  ============================================  ============================================
+unit          transmit                                      receive
+============  ============================================  ============================================
+intake        TREADY from the credits, every packet start   never stalled, contract rule when room runs
+              takes an op-queue credit                      out, FIFO reserve of one
+port control  the context's active slot, fails closed       key index with grace, RX_POLICY
+merge         second                                        first
+CB generator  never discards                                discards a request whose beat has left
+scheduler     counted in the backlog, second on a tie       first on a tie, late requests dropped
+combine       honours TREADY, faulty fragments dropped      TREADY ignored, flag or drop by policy
+============  ============================================  ============================================
 
 The intake takes two properties from its direction. Whether it transmits
 decides the handshake and what happens when room runs out. A transmit input
