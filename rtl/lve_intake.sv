@@ -549,8 +549,10 @@ module lve_intake
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       stat_valid_d |-> (stat_d.cls == ERR_LENGTH) && !stat_d.frag);
   end else begin : g_rx_assertions
+    // TREADY is the reset itself, so the reset is sampled too, or the release
+    // edge would see the TREADY of the cycle before.
     never_stalled_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) s_tready_o && in_ready);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni |-> s_tready_o && in_ready);
 
     start_dropped_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
