@@ -4,6 +4,7 @@ package lve_tb_pkg;
 
   // REFERENCE MODEL
   import "DPI-C" function void lve_model_init(input int ports);
+  import "DPI-C" function void lve_model_set_role(input int role);
   import "DPI-C" function void lve_model_reset();
   import "DPI-C" function void lve_model_set_ready(input int ready);
   import "DPI-C" function void lve_model_write(input int address, input int data);
@@ -328,7 +329,7 @@ package lve_tb_pkg;
     endtask
   endclass
 
-  // DS SINK
+  // TRANSMIT SINK
   class lve_sink;
     virtual lve_stream_if vif;
     int                   port;
@@ -405,9 +406,18 @@ package lve_tb_pkg;
     bit                   back_to_back;  // with PACE_LINE, frames and bursts fill every line word
     int                   burst_min = 8;  // fragments per burst in a back-to-back frame
     int                   burst_max = 32;
-    int                   clear_index_faults;  // encrypted US fragments to send with key_index 0
+    int                   clear_index_faults;  // encrypted receive fragments to send with key_index 0
+    bit                   transmit;  // paced by TREADY, key index chosen by the engine
+    bit                   bursts;    // US line: burst marks and burst checks
+    int                   foreign_percent;  // receive fragments of port IDs held by other ONUs
+    int                   burst_gap_max;    // idle cycles before a burst mark
+    int                   gap_words_max;    // line words left idle after a back-to-back burst
+    int                   stretch_percent;  // back-to-back bursts replaced by one-beat bursts
+    int                   stretch_max = 64;
+    int                   stretches;
+    bit                   full_rate;  // a stretch ignores the line pacing
 
-    // US burst errors. The framer follows the burst rules itself and counts every fragment
+    // Burst errors. The framer follows the burst rules itself and counts every fragment
     // under the class it means it to get, so that the model can be checked against them.
     typedef enum int {
       BURST_CLEAN,
@@ -426,6 +436,8 @@ package lve_tb_pkg;
     int                   cut_then_other;  // truncated bursts followed by another ONU's clean fragment
     int                   reopened;        // clean bursts from the end of a good window in a bad one
     int                   foreign_broadcast;
+    int                   foreign_bursts;
+    int                   other_owner_bursts;  // ONU build: every second foreign burst
     int                   unknown_pids;
     int                   burst_flagged;
     int                   burst_dropped;
@@ -446,6 +458,8 @@ package lve_tb_pkg;
       this.vif  = vif;
       this.port = port;
       this.dir  = dir;
+      transmit = dir == env.tx_dir;
+      bursts = dir == 1;
     endfunction
 
     function void clear_bus();
@@ -475,14 +489,17 @@ package lve_tb_pkg;
       slot_time += LINE_WORD;
     endfunction
 
-    // Returns once the beat has been taken, or when a reset has cut the packet.
+    // Returns once the beat has been taken, or when a reset has cut the packet. A beat that
+    // waits for TREADY stays valid until the reset is asserted, because the reset task moves
+    // the epoch on half a cycle earlier.
     task drive_beat(lve_packet packet, int beat);
       vif.tvalid[port] <= 1'b1;
       vif.tdata[port]  <= packet.data[beat];
       vif.tkeep[port]  <= packet.keep[beat];
       vif.tlast[port]  <= packet.last[beat];
       vif.tuser[port]  <= beat == 0 ? packet.user : 64'({$urandom(), $urandom()});
-      do @(posedge vif.clk); while (dir == 0 && !vif.tready[port] && epoch == env.epoch);
+      do @(posedge vif.clk);
+      while (transmit && !vif.tready[port] && (epoch == env.epoch || env.ctl.rst_n));
       if (beat == 0) last_start = lve_log::now();
       clear_bus();
     endtask
@@ -491,12 +508,12 @@ package lve_tb_pkg;
       if (epoch != env.epoch) return;
       while ((env.gate[port] || !env.live) && epoch == env.epoch) @(posedge vif.clk);
       if (packet.mark) repeat (mark_gap) @(posedge vif.clk);
-      if (pace == PACE_LINE && !packet.mark) begin
+      if (pace == PACE_LINE && !full_rate && !packet.mark) begin
         if (back_to_back) pass_slot();
         else next_slot();
       end
       for (int beat = 0; beat < packet.data.size() && epoch == env.epoch; beat++) begin
-        if (pace == PACE_LINE) begin
+        if (pace == PACE_LINE && !full_rate) begin
           if (!(back_to_back && packet.mark)) next_slot();
         end else if (beat > 0 && $urandom_range(99) < idle_percent) begin
           repeat ($urandom_range(3, 1)) @(posedge vif.clk);
@@ -534,14 +551,22 @@ package lve_tb_pkg;
       return packet;
     endfunction
 
-    // US key index as the ONU would choose it: the target from the switch frame on.
-    function int us_key_index(int context_index, longint unsigned frame);
+    // Receive key index as the far end would choose it: the target from the switch frame on.
+    function int rx_key_index(int context_index, longint unsigned frame);
       int ds_active, us_active, record, target, ds_taken, us_taken;
       longint unsigned switch_frame, window_end;
       void'(lve_model_context(port, context_index, ds_active, us_active, record, target, ds_taken,
                               us_taken, switch_frame, window_end));
       if (record && frame >= switch_frame) return target + 1;
-      return us_active + 1;
+      return (dir == 0 ? ds_active : us_active) + 1;
+    endfunction
+
+    // Transmit ignores the key index, and make_fragment fills it with noise.
+    function int key_index_for(int port_id, longint unsigned frame);
+      shadow_entry_t entry;
+      if (transmit || !env.pid_encrypt(port, port_id)) return 0;
+      entry = env.shadow[port][port_id];
+      return rx_key_index(entry.bcast ? BCAST_CONTEXT : entry.onu, frame);
     endfunction
 
     function lve_packet make_fragment(int port_id, int offset, int length, longint unsigned frame,
@@ -552,7 +577,7 @@ package lve_tb_pkg;
       desc.length = 14'(length);
       desc.offset = 18'(offset);
       desc.last_frag = 1'($urandom_range(1));
-      desc.key_index = dir == 0 ? 2'($urandom_range(3)) : 2'(key_index);
+      desc.key_index = transmit ? 2'($urandom_range(3)) : 2'(key_index);
       desc.fcnt_low = 4'(frame);
       packet.user = desc;
       packet.fill(length);
@@ -599,7 +624,7 @@ package lve_tb_pkg;
       packet.user = desc;
     endfunction
 
-    // Key index 0 on an encrypted port ID, which US refuses as a key error. There is no fault
+    // Key index 0 on an encrypted port ID, which receive refuses as a key error. There is no fault
     // kind for it, so a probe that follows names the fault FAULT_NONE.
     function void clear_index(lve_packet packet);
       lve_desc_t desc = packet.user;
@@ -612,8 +637,8 @@ package lve_tb_pkg;
     function bit fault_fits(fault_e kind, int length, bit encrypted);
       case (kind)
         FAULT_TLAST_EARLY, FAULT_TLAST_LATE, FAULT_KEEP: return length >= length_fault_min;
-        FAULT_KEY_INDEX_3: return dir == 1;
-        FAULT_EMPTY_SLOT: return dir == 1 && encrypted;
+        FAULT_KEY_INDEX_3: return !transmit;
+        FAULT_EMPTY_SLOT: return !transmit && encrypted;
         default: return 1'b1;
       endcase
     endfunction
@@ -643,7 +668,7 @@ package lve_tb_pkg;
         probe_next_fragment = probes;
         fault_in_frame = 1'b1;
         env.faults_injected++;
-      end else if (clear_index_faults > 0 && dir == 1 && key_index != 0 && !mark_fault) begin
+      end else if (clear_index_faults > 0 && !transmit && key_index != 0 && !mark_fault) begin
         clear_index(packet);
         last_fault = FAULT_NONE;
         probe_next_fragment = probes;
@@ -679,16 +704,25 @@ package lve_tb_pkg;
       if (!lost) send(make_mark(mark));
     endtask
 
-    task ds_frame(longint unsigned count, longint unsigned frame_end);
+    // Frames without bursts. A receive direction also sees the port IDs of other ONUs.
+    task plain_frame(longint unsigned count, longint unsigned frame_end);
       int offset = 0;
       int made = 0;
-      while (running && epoch == env.epoch && offset < env.frame_length[0] &&
+      int word_cycles = pace == PACE_LINE ? 4 : 1;
+      while (running && epoch == env.epoch && offset < env.frame_length[dir] &&
              (fragments_per_frame == 0 || made < fragments_per_frame)) begin
-        int length = pick_length(env.frame_length[0] - offset);
+        int length = pick_length(env.frame_length[dir] - offset);
         int port_id = env.pick_pid(port, -1, clear_percent, bcast_percent);
         if (length < 1) break;
-        if (fragments_per_frame == 0 && lve_log::now() + (length + 7) / 8 + 4 >= frame_end) break;
-        fragment(port_id, offset, length, count, 0);
+        if (fragments_per_frame == 0 &&
+            lve_log::now() + ((length + 7) / 8 + 4) * word_cycles >= frame_end)
+          break;
+        // A fault waiting for a fragment goes to one of this ONU's own, so that its class
+        // comes first.
+        if (!transmit && !has_fragment_fault() && clear_index_faults == 0 &&
+            $urandom_range(99) < foreign_percent)
+          port_id = env.unknown_pid(port);
+        fragment(port_id, offset, length, count, key_index_for(port_id, count));
         offset = ((offset + length + 7) / 8) * 8 + 8 * ($urandom_range(99) < 20 ? $urandom_range(4) : 0);
         made++;
       end
@@ -701,11 +735,13 @@ package lve_tb_pkg;
              (fragments_per_frame == 0 || made < fragments_per_frame)) begin
         int onu = env.pick_onu(port);
         int window = $urandom_range(max_window, 64);
+        int gap = burst_gap_max > 0 ? $urandom_range(burst_gap_max) : 0;
         int cursor;
         lve_burst_mark_t burst = '0;
         if (window > env.frame_length[1] - offset) window = env.frame_length[1] - offset;
         if (fragments_per_frame == 0 &&
-            lve_log::now() + (window / 8 + 8) * 4 >= frame_end) break;
+            lve_log::now() + gap + (window / 8 + 8) * 4 >= frame_end) break;
+        wait_cycle(lve_log::now() + gap);
         burst.kind = MARK_BURST;
         burst.offset = 18'(offset);
         burst.length = 18'(window);
@@ -720,7 +756,7 @@ package lve_tb_pkg;
           length = pick_length(offset + window - cursor);
           port_id = env.pick_pid(port, onu, clear_percent, 0);
           if (port_id < 0) break;
-          key_index = env.pid_encrypt(port, port_id) ? us_key_index(onu, count) : 0;
+          key_index = key_index_for(port_id, count);
           fragment(port_id, cursor, length, count, key_index);
           made++;
           cursor = ((cursor + length + 7) / 8) * 8;
@@ -730,7 +766,9 @@ package lve_tb_pkg;
     endtask
 
     // Bursts back to back from offset 0 to the frame length. A fragment spans its header word
-    // and payload words in the frame, so its descriptor offset is one word past its slot.
+    // and payload words in the frame, so its descriptor offset is one word past its slot. On a
+    // burst line, idle words may follow a burst, and a stretch of one-beat bursts may take the
+    // place of one, each a burst mark and an 8-byte fragment, a packet every two cycles.
     task line_frame(longint unsigned count);
       int frame_length = env.frame_length[dir];
       int offset = 0;
@@ -738,19 +776,37 @@ package lve_tb_pkg;
         int onu = env.pick_onu(port);
         int lengths[$];
         int window = 0;
+        if (bursts && $urandom_range(99) < stretch_percent) begin
+          int pairs = $urandom_range(stretch_max, stretch_max / 4);
+          full_rate = 1'b1;
+          for (int pair = 0; pair < pairs && offset + 16 <= frame_length; pair++) begin
+            int port_id = env.pick_pid(port, onu, clear_percent, 0);
+            send(burst_mark(offset, 16, onu));
+            fragment(port_id, offset + 8, 8, count, key_index_for(port_id, count));
+            offset += 16;
+          end
+          full_rate = 1'b0;
+          stretches++;
+          continue;
+        end
         repeat ($urandom_range(burst_max, burst_min)) begin
           int length = pick_length(frame_length - offset - window - 8);
           if (length < 1) break;
           lengths.push_back(length);
           window += 8 + 8 * ((length + 7) / 8);
         end
-        if (dir == 1) send(burst_mark(offset, window, onu));
+        if (bursts) send(burst_mark(offset, window, onu));
         foreach (lengths[index]) begin
-          int port_id = dir == 1 ? env.pick_pid(port, onu, clear_percent, 0) :
-                                   env.pick_pid(port, -1, clear_percent, bcast_percent);
-          int key_index = dir == 1 && env.pid_encrypt(port, port_id) ? us_key_index(onu, count) : 0;
-          fragment(port_id, offset + 8, lengths[index], count, key_index);
+          int port_id = bursts ? env.pick_pid(port, onu, clear_percent, 0) :
+                                 env.pick_pid(port, -1, clear_percent, bcast_percent);
+          fragment(port_id, offset + 8, lengths[index], count, key_index_for(port_id, count));
           offset += 8 + 8 * ((lengths[index] + 7) / 8);
+        end
+        if (bursts && gap_words_max > 0) begin
+          int gap = $urandom_range(gap_words_max);
+          if (offset + 8 * gap > frame_length) gap = (frame_length - offset) / 8;
+          repeat (gap) next_slot();
+          offset += 8 * gap;
         end
       end
     endtask
@@ -765,6 +821,19 @@ package lve_tb_pkg;
       entry = env.shadow[port][port_id];
       if (entry.bcast || entry.onu != window_owner) return int'(ERR_BURST);
       return int'(ERR_NONE);
+    endfunction
+
+    // The ONU build holds port IDs of ONU 0 only, so another owner is any other index.
+    function int other_onu(int onu);
+      int other;
+      if (env.onus_used == 1) return 1 + $urandom_range(126);
+      do other = env.pick_onu(port); while (other == onu);
+      return other;
+    endfunction
+
+    // Whether a fragment of this class leaves the engine. Transmit drops every faulty one.
+    function bit dropped(int cls);
+      return cls != int'(ERR_NONE) && (transmit || env.policy[cls]);
     endfunction
 
     // A broadcast entry also holds an ONU field, and only a burst of that ONU tells the
@@ -826,32 +895,34 @@ package lve_tb_pkg;
       if (env.shadow[port].exists(port_id)) begin
         shadow_entry_t entry = env.shadow[port][port_id];
         int context_index = entry.bcast ? BCAST_CONTEXT : entry.onu;
-        key_index = entry.encrypt ? us_key_index(context_index, count) : 0;
+        key_index = entry.encrypt ? rx_key_index(context_index, count) : 0;
       end
       cls = intended_class(port_id, offset, length);
       send(make_fragment(port_id, offset, length, count, key_index));
       frame_cursor = ((offset + length + 7) / 8) * 8;
       if (epoch != env.epoch) return;
       intended_frags[cls]++;
-      if (cls != int'(ERR_NONE) && env.policy[cls]) intended_bytes[cls] += length;
+      if (dropped(cls)) intended_bytes[cls] += length;
       else intended_bytes[ERR_NONE] += length;
       if (cls == int'(ERR_BURST)) begin
-        if (env.policy[cls]) burst_dropped++;
+        if (dropped(cls)) burst_dropped++;
         else burst_flagged++;
       end
     endtask
 
     // Up to four fragments of the owner from the window start or the cursor, whichever is
-    // later, to the limit. The fragment at position foreign belongs to someone else.
+    // later, to the limit. The fragment at position foreign belongs to someone else. An owner
+    // that the build does not hold gets the port IDs of ONU 0.
     task burst_fragments(int onu, int start, int limit, longint unsigned count, int foreign,
                          output int clean);
       int fragments = $urandom_range(4, 1);
+      int sender = onu < env.onus_used ? onu : 0;
       clean = 0;
       if (frame_cursor < start) frame_cursor = ((start + 7) / 8) * 8;
       for (int index = 0; index < fragments && running && epoch == env.epoch; index++) begin
         int cls;
         int port_id = index == foreign ? foreign_pid(onu) :
-                                         env.pick_pid(port, onu, clear_percent, 0);
+                                         env.pick_pid(port, sender, clear_percent, 0);
         if (frame_cursor >= limit || port_id < 0) break;
         burst_fragment(port_id, frame_cursor, pick_length(limit - frame_cursor), count, cls);
         if (cls == int'(ERR_NONE)) clean++;
@@ -889,12 +960,17 @@ package lve_tb_pkg;
         int limit;
         int clean;
 
+        // After a cut the ONU build's next burst is its own next grant.
         if (cut_owner >= 0) begin
-          while (onu == cut_owner) onu = env.pick_onu(port);
+          if (onu == cut_owner && env.onus_used > 1) onu = other_onu(cut_owner);
         end else if (!after_overlap && $urandom_range(99) < burst_fault_percent) begin
           kind = burst_e'($urandom_range(BURST_PAST_FRAME, BURST_EARLY));
           if (kind == BURST_OVERLAP && good_end == 0) kind = BURST_CLEAN;
-          if (kind == BURST_FOREIGN && broadcast_onu() >= 0 && $urandom_range(1))
+          if (kind == BURST_FOREIGN && env.onus_used == 1) foreign_bursts++;
+          if (kind == BURST_FOREIGN && env.onus_used == 1 && foreign_bursts % 2 == 1) begin
+            onu = other_onu(0);
+            other_owner_bursts++;
+          end else if (kind == BURST_FOREIGN && broadcast_onu() >= 0 && $urandom_range(1))
             onu = broadcast_onu();
         end
 
@@ -921,6 +997,7 @@ package lve_tb_pkg;
         limit = start + window < frame_length ? start + window : frame_length;
         if (first + (kind == BURST_EARLY ? 48 : 16) > limit) break;
         if (fragments_per_frame == 0 && lve_log::now() + (window / 8 + 16) * 4 >= frame_end) break;
+        if (burst_gap_max > 0) wait_cycle(lve_log::now() + $urandom_range(burst_gap_max));
         send_burst_mark(start, window, onu);
         burst_kinds[kind]++;
 
@@ -952,7 +1029,8 @@ package lve_tb_pkg;
             burst_fragment(env.pick_pid(port, onu, clear_percent, 0), frame_cursor,
                            limit - frame_cursor + overrun, count, cls);
           end
-          BURST_FOREIGN: burst_fragments(onu, start, limit, count, 0, clean);
+          BURST_FOREIGN:
+            burst_fragments(onu, start, limit, count, onu < env.onus_used ? 0 : -1, clean);
           default: burst_fragments(onu, start, limit, count, -1, clean);
         endcase
 
@@ -985,24 +1063,43 @@ package lve_tb_pkg;
         frame_count = count + 1;
         frame_start(count);
         if (back_to_back && pace == PACE_LINE) line_frame(count);
-        else if (dir == 0) ds_frame(count, frame_end);
+        else if (!bursts) plain_frame(count, frame_end);
         else if (burst_fault_percent > 0) burst_frame(count, frame_end);
         else us_frame(count, frame_end);
       end
-      clear_bus();
+
+      // After a reset the bus may already carry the next epoch's beat.
+      if (epoch == env.epoch) clear_bus();
       busy = 1'b0;
     endtask
   endclass
 
   // COVERAGE
-  // Outcome and key index are coded as one value with the direction on top, because binsof is
-  // ignored in Verilator and an unreachable pair of a cross could not be left out.
+  // Outcome and key index are coded as one value with the role on top, because binsof is
+  // ignored in Verilator and an unreachable pair of a cross could not be left out. Outcomes
+  // follow transmit and receive, and the framing points add the line's burst marks.
   class lve_coverage;
     localparam int PASSED = 0;
     localparam int DROPPED = 1;
     localparam int FLAGGED = 2;
     localparam int CUT = 3;
-    localparam int US = 64;  // outcome: {dir, outcome[1:0], class[3:0]}
+    localparam int RX = 64;  // outcome: {receive, outcome[1:0], class[3:0]}
+
+    localparam int FRAMING_PASSED = 0;
+    localparam int FRAMING_BURST_ERROR = 1;
+    localparam int FRAMING_OTHER_ERROR = 2;
+
+    localparam int BURST_HELD = 0;          // transmit output held inside a burst
+    localparam int BURST_AFTER_GAP = 1;     // burst mark after 64 idle cycles
+    localparam int BURST_SECOND = 2;        // another burst in the same frame
+    localparam int BURST_OTHER_OWNER = 3;   // burst mark of another ONU
+    localparam int BURST_BROADCAST = 4;     // broadcast port ID inside a burst
+    localparam int BURST_MARK_STRETCH = 5;  // burst mark two cycles after a one-beat fragment
+
+    int              tx_dir;
+    longint unsigned bursts_in_frame[PD_COUNT];
+    longint unsigned last_beat[PD_COUNT];
+    longint unsigned last_fragment_end[PD_COUNT];
 
     localparam int MARK_CONFIRMED = 0;
     localparam int MARK_UNCONFIRMED = 1;
@@ -1016,41 +1113,81 @@ package lve_tb_pkg;
     covergroup outcome_cg with function sample(int code);
       option.per_instance = 1;
       outcome: coverpoint code {
-        bins ds_passed = {PASSED << 4};
-        bins ds_dropped_header = {DROPPED << 4 | 1};
-        bins ds_dropped_descriptor = {DROPPED << 4 | 2};
-        bins ds_dropped_frame = {DROPPED << 4 | 3};
-        bins ds_dropped_port_id = {DROPPED << 4 | 5};
-        bins ds_dropped_key = {DROPPED << 4 | 6};
-        bins ds_dropped_reuse = {DROPPED << 4 | 7};
-        bins ds_cut_length = {CUT << 4 | 8};
-        bins us_passed = {US | PASSED << 4};
-        bins us_flagged_header = {US | FLAGGED << 4 | 1};
-        bins us_flagged_descriptor = {US | FLAGGED << 4 | 2};
-        bins us_flagged_frame = {US | FLAGGED << 4 | 3};
-        bins us_flagged_burst = {US | FLAGGED << 4 | 4};
-        bins us_flagged_port_id = {US | FLAGGED << 4 | 5};
-        bins us_flagged_key = {US | FLAGGED << 4 | 6};
-        bins us_flagged_reuse = {US | FLAGGED << 4 | 7};
-        bins us_dropped_header = {US | DROPPED << 4 | 1};
-        bins us_dropped_descriptor = {US | DROPPED << 4 | 2};
-        bins us_dropped_frame = {US | DROPPED << 4 | 3};
-        bins us_dropped_burst = {US | DROPPED << 4 | 4};
-        bins us_dropped_port_id = {US | DROPPED << 4 | 5};
-        bins us_dropped_key = {US | DROPPED << 4 | 6};
-        bins us_dropped_reuse = {US | DROPPED << 4 | 7};
-        bins us_cut_length = {US | CUT << 4 | 8};
-        bins us_dropped_contract = {US | DROPPED << 4 | 9};
-        bins us_cut_contract = {US | CUT << 4 | 9};
-        bins us_dropped_init = {US | DROPPED << 4 | 11};
-        // DS drops instead of flagging and has no burst check, and its TREADY keeps out the
-        // contract and init classes. No keystream block misses its deadline while the rate
-        // contract holds, so the combine unit test checks the deadline outcomes.
-        ignore_bins ds_flagged = {[FLAGGED << 4 : (FLAGGED << 4) + 15]};
-        ignore_bins ds_dropped_burst = {DROPPED << 4 | 4};
-        ignore_bins ds_contract_init = {DROPPED << 4 | 9, CUT << 4 | 9, DROPPED << 4 | 11};
-        ignore_bins ds_deadline = {DROPPED << 4 | 10, CUT << 4 | 10};
-        ignore_bins us_deadline = {US | DROPPED << 4 | 10, US | CUT << 4 | 10};
+        bins tx_passed = {PASSED << 4};
+        bins tx_dropped_header = {DROPPED << 4 | 1};
+        bins tx_dropped_descriptor = {DROPPED << 4 | 2};
+        bins tx_dropped_frame = {DROPPED << 4 | 3};
+        bins tx_dropped_burst = {DROPPED << 4 | 4};
+        bins tx_dropped_port_id = {DROPPED << 4 | 5};
+        bins tx_dropped_key = {DROPPED << 4 | 6};
+        bins tx_dropped_reuse = {DROPPED << 4 | 7};
+        bins tx_cut_length = {CUT << 4 | 8};
+        bins rx_passed = {RX | PASSED << 4};
+        bins rx_flagged_header = {RX | FLAGGED << 4 | 1};
+        bins rx_flagged_descriptor = {RX | FLAGGED << 4 | 2};
+        bins rx_flagged_frame = {RX | FLAGGED << 4 | 3};
+        bins rx_flagged_burst = {RX | FLAGGED << 4 | 4};
+        bins rx_flagged_port_id = {RX | FLAGGED << 4 | 5};
+        bins rx_flagged_key = {RX | FLAGGED << 4 | 6};
+        bins rx_flagged_reuse = {RX | FLAGGED << 4 | 7};
+        bins rx_dropped_header = {RX | DROPPED << 4 | 1};
+        bins rx_dropped_descriptor = {RX | DROPPED << 4 | 2};
+        bins rx_dropped_frame = {RX | DROPPED << 4 | 3};
+        bins rx_dropped_burst = {RX | DROPPED << 4 | 4};
+        bins rx_dropped_port_id = {RX | DROPPED << 4 | 5};
+        bins rx_dropped_key = {RX | DROPPED << 4 | 6};
+        bins rx_dropped_reuse = {RX | DROPPED << 4 | 7};
+        bins rx_cut_length = {RX | CUT << 4 | 8};
+        bins rx_dropped_contract = {RX | DROPPED << 4 | 9};
+        bins rx_cut_contract = {RX | CUT << 4 | 9};
+        bins rx_dropped_init = {RX | DROPPED << 4 | 11};
+        // Transmit drops instead of flagging, and its TREADY keeps out the contract and init
+        // classes. No keystream block misses its deadline while the rate contract holds, so the
+        // combine unit test checks the deadline outcomes.
+        ignore_bins tx_flagged = {[FLAGGED << 4 : (FLAGGED << 4) + 15]};
+        ignore_bins tx_contract_init = {DROPPED << 4 | 9, CUT << 4 | 9, DROPPED << 4 | 11};
+        ignore_bins tx_deadline = {DROPPED << 4 | 10, CUT << 4 | 10};
+        ignore_bins rx_deadline = {RX | DROPPED << 4 | 10, RX | CUT << 4 | 10};
+      }
+    endgroup
+
+    // Role and line framing of every fragment outcome: {receive, bursts, outcome[1:0]}
+    covergroup framing_cg with function sample(int code);
+      option.per_instance = 1;
+      framing: coverpoint code {
+        bins tx_frames_passed = {0};
+        bins tx_frames_error = {2};
+        bins tx_bursts_passed = {4};
+        bins tx_bursts_burst_error = {5};
+        bins tx_bursts_error = {6};
+        bins rx_frames_passed = {8};
+        bins rx_frames_error = {10};
+        bins rx_bursts_passed = {12};
+        bins rx_bursts_burst_error = {13};
+        bins rx_bursts_error = {14};
+        ignore_bins frames_burst_error = {1, 9};  // DS has no burst check
+      }
+    endgroup
+
+    // Events of a transmit direction with bursts
+    covergroup tx_burst_cg with function sample(int code);
+      option.per_instance = 1;
+      tx_burst: coverpoint code {
+        bins held = {BURST_HELD};
+        bins after_gap = {BURST_AFTER_GAP};
+        bins second_in_frame = {BURST_SECOND};
+        bins other_owner = {BURST_OTHER_OWNER};
+        bins broadcast = {BURST_BROADCAST};
+        bins mark_stretch = {BURST_MARK_STRETCH};
+      }
+    endgroup
+
+    // Fragments of a receive direction without bursts that carry another ONU's port ID
+    covergroup rx_frames_cg with function sample(int outcome);
+      option.per_instance = 1;
+      foreign: coverpoint outcome {
+        bins flagged = {FLAGGED};
+        bins dropped = {DROPPED};
       }
     endgroup
 
@@ -1074,11 +1211,11 @@ package lve_tb_pkg;
     covergroup key_index_cg with function sample(int code);
       option.per_instance = 1;
       key_index: coverpoint code {
-        bins ds_clear = {0};
-        bins ds_slot_a = {1};
-        bins ds_slot_b = {2};
-        bins us_index[] = {[4:7]};
-        ignore_bins ds_reserved = {3};  // DS uses slot A or B
+        bins tx_clear = {0};
+        bins tx_slot_a = {1};
+        bins tx_slot_b = {2};
+        bins rx_index[] = {[4:7]};
+        ignore_bins tx_reserved = {3};  // transmit uses slot A or B
       }
     endgroup
 
@@ -1245,6 +1382,9 @@ package lve_tb_pkg;
       result_cg = new();
       hold_cg = new();
       mark_cg = new();
+      framing_cg = new();
+      tx_burst_cg = new();
+      rx_frames_cg = new();
       ecc_event_cg = new();
       ecc_flip_cg = new();
       ecc_case_cg = new();
@@ -1277,10 +1417,42 @@ package lve_tb_pkg;
       foreach (skip_open[pd]) skip_open[pd] = 1'b0;
       foreach (in_packet[pd]) in_packet[pd] = 1'b0;
       foreach (held_cycles[port]) held_cycles[port] = 0;
+      foreach (bursts_in_frame[pd]) bursts_in_frame[pd] = 0;
     endfunction
 
     function void outcome(int dir, int kind, int cls);
-      outcome_cg.sample((dir ? US : 0) | kind << 4 | (cls & 15));
+      bit rx = dir != tx_dir;
+      int framing = cls == 0 ? FRAMING_PASSED :
+                    cls == int'(ERR_BURST) ? FRAMING_BURST_ERROR : FRAMING_OTHER_ERROR;
+      outcome_cg.sample((rx ? RX : 0) | kind << 4 | (cls & 15));
+      framing_cg.sample(8 * int'(rx) + 4 * int'(dir == 1) + framing);
+    endfunction
+
+    // Input packets of a transmit direction with bursts, and foreign port IDs at a receive
+    // direction without them.
+    function void input_beat(int dir, int pd, bit start, bit mark, logic [63:0] user,
+                             bit foreign, bit bcast, int flags, longint unsigned cycle);
+      if (!start) begin
+        last_beat[pd] = cycle;
+        return;
+      end
+      if (dir == tx_dir && dir == 1) begin
+        if (mark && user[63]) begin
+          if (cycle > last_beat[pd] + 64) tx_burst_cg.sample(BURST_AFTER_GAP);
+          if (bursts_in_frame[pd] > 0) tx_burst_cg.sample(BURST_SECOND);
+          if (user[42:36] != 0) tx_burst_cg.sample(BURST_OTHER_OWNER);
+          if (cycle == last_fragment_end[pd] + 2) tx_burst_cg.sample(BURST_MARK_STRETCH);
+          bursts_in_frame[pd]++;
+        end else if (mark) begin
+          bursts_in_frame[pd] = 0;
+        end else if (bcast) begin
+          tx_burst_cg.sample(BURST_BROADCAST);
+        end
+        if (!mark && user[29:16] <= 8) last_fragment_end[pd] = cycle;
+      end
+      if (dir != tx_dir && dir == 0 && foreign && !mark)
+        rx_frames_cg.sample(flags & BEAT_DROPPED ? DROPPED : FLAGGED);
+      last_beat[pd] = cycle;
     endfunction
 
     // A model fragment is dropped, passed or flagged by its decision, and cut when its class
@@ -1295,7 +1467,7 @@ package lve_tb_pkg;
 
     function void output_fragment(int dir, logic [63:0] user);
       lve_desc_t desc = user;
-      key_index_cg.sample(4 * dir + int'(desc.key_index));
+      key_index_cg.sample(4 * int'(dir != tx_dir) + int'(desc.key_index));
     endfunction
 
     function bit [1:0] taken(int port, int context_index);
@@ -1313,8 +1485,9 @@ package lve_tb_pkg;
         if (later[dir] && !earlier[dir]) switch_cg.sample(dir, context_index == BCAST_CONTEXT);
     endfunction
 
-    function void ds_beat(int port, bit valid, bit ready);
+    function void tx_beat(int port, int dir, bit valid, bit ready);
       if (!valid) return;
+      if (!ready && dir == 1) tx_burst_cg.sample(BURST_HELD);
       if (ready) begin
         hold_cg.sample(held_cycles[port]);
         held_cycles[port] = 0;
@@ -1355,9 +1528,10 @@ package lve_tb_pkg;
     virtual lve_stream_if us_out;
     virtual lve_tb_ctl_if ctl;
 
-    expected_t            expected[PD_COUNT][$];  // on DS, the delay line
+    expected_t            expected[PD_COUNT][$];  // on transmit, the delay line
 
-    // DS output path: read stage, output register, and the beats that left either side unmatched
+    // Transmit output path: read stage, output register, and the beats that left either side
+    // unmatched
     bit                   read_full[PD_COUNT];
     expected_t            read_item[PD_COUNT];
     bit                   out_full[PD_COUNT];
@@ -1423,8 +1597,9 @@ package lve_tb_pkg;
     longint unsigned      meter_crypt[PD_COUNT];  // beats the model encrypts or decrypts
     longint unsigned      meter_marks[PD_COUNT];
     longint unsigned      dropped_by_class[PD_COUNT][16];
-    longint unsigned      ready_low[MAX_PORTS];   // DS input TREADY low
-    longint unsigned      ready_stalls[MAX_PORTS];  // DS input TVALID with TREADY low
+    longint unsigned      ready_low[MAX_PORTS];   // transmit input TREADY low
+    longint unsigned      ready_stalls[MAX_PORTS];  // transmit input TVALID with TREADY low
+    longint unsigned      rx_ready_low;  // receive input TREADY low out of reset
 
     function new(lve_env env);
       this.env = env;
@@ -1466,6 +1641,10 @@ package lve_tb_pkg;
       end
     endfunction
 
+    function string line_name(int dir);
+      return dir ? "US" : "DS";
+    endfunction
+
     function int left(int pd);
       return expected[pd].size() + int'(read_full[pd]) + int'(out_full[pd]) + departed[pd].size() +
              seen[pd].size();
@@ -1486,7 +1665,8 @@ package lve_tb_pkg;
     // Nothing may pass while the engine is in reset or leaving it.
     function void check_quiet(int ports);
       for (int port = 0; port < ports; port++) begin
-        lve_log::check(!ds_in.tready[port], $sformatf("port %0d DS TREADY in reset", port), "0", "1");
+        lve_log::check(!ds_in.tready[port] && !us_in.tready[port],
+                       $sformatf("port %0d input TREADY in reset", port), "0", "1");
         lve_log::check(!ds_out.tvalid[port] && !us_out.tvalid[port],
                        $sformatf("port %0d output TVALID in reset", port), "0", "1");
       end
@@ -1503,6 +1683,7 @@ package lve_tb_pkg;
       lve_coverage cov = env.coverage;
       bit start = !cov.in_packet[pd];
       bit frame_mark = start && keep == 0 && last && !user[63];
+      bit known = env.shadow[port].exists(int'(user[15:0]));
       int context_index = -1;
       bit [1:0] taken;
       bit confirmed_valid;
@@ -1527,6 +1708,8 @@ package lve_tb_pkg;
         if (context_index >= 0) cov.switches(port, context_index, taken);
       end
       if ((flags & BEAT_END) && !(flags & BEAT_MARK) && !loose[pd]) cov.fragment_end(dir, flags);
+      cov.input_beat(dir, pd, start, start && keep == 0 && last, user, !known,
+                     known && env.shadow[port][int'(user[15:0])].bcast, flags, cycle);
       if (pd == trace_pd)
         lve_log::note($sformatf("in  %016h/%02h/%0d/%016h flags %03h", data, keep, last, user, flags));
       input_bytes[pd] += popcount8(keep);
@@ -1547,9 +1730,9 @@ package lve_tb_pkg;
         in_encrypt[pd] = !(flags & BEAT_MARK) && env.pid_encrypt(port, int'(user[15:0]));
       end
 
-      // Every DS beat that passes the intake takes a delay-line entry, so the beats of dropped
-      // fragments are queued as well. Beats after a length fault never reach the delay line.
-      if ((flags & BEAT_EMIT) || (dir == 0 && !(flags & BEAT_INTAKE))) begin
+      // Every transmit beat that passes the intake takes a delay-line entry, so the beats of
+      // dropped fragments are queued as well. Beats after a length fault never reach it.
+      if ((flags & BEAT_EMIT) || (dir == env.tx_dir && !(flags & BEAT_INTAKE))) begin
         item.t = cycle;
         item.data = out_data;
         item.in_data = data;
@@ -1607,9 +1790,10 @@ package lve_tb_pkg;
 
     function void fragment_done(int port, int dir, expected_t item, logic [63:0] user);
       int pd = 2 * port + dir;
-      if (dir == 0 && item.encrypt_provisioned && !(item.flags & BEAT_MARK)) begin
+      if (dir == env.tx_dir && item.encrypt_provisioned && !(item.flags & BEAT_MARK)) begin
         lve_log::check(!(out_bytes[pd] >= 8 && out_equal_bytes[pd] == out_bytes[pd]),
-                       $sformatf("port %0d DS fragment of an encrypted port ID", port),
+                       $sformatf("port %0d %s fragment of an encrypted port ID", port,
+                                 line_name(dir)),
                        "encrypted payload", "clear payload");
       end
       if (item.probe && ((item.flags >> 8) & 15) == 0) begin
@@ -1679,8 +1863,8 @@ package lve_tb_pkg;
         close_block(pd);
       end
 
-      // rule 2: encrypted port IDs leave DS under a key
-      if (dir == 0 && item.encrypt_provisioned && !(item.flags & BEAT_MARK)) begin
+      // rule 2: encrypted port IDs leave a transmit output under a key
+      if (dir == env.tx_dir && item.encrypt_provisioned && !(item.flags & BEAT_MARK)) begin
         lve_desc_t desc = user;
         lve_log::check(desc.key_index != 2'd0, {where, " key index of an encrypted port ID"},
                        "1 or 2", "0");
@@ -1709,17 +1893,17 @@ package lve_tb_pkg;
       if (pd == trace_pd && valid)
         lve_log::note($sformatf("out %016h/%02h/%0d/%016h ready %0d", data, keep, last, user, ready));
       if (loose[pd]) begin
-        take_loose(port, valid, data, keep, last, user, cycle);
+        take_loose(port, dir, valid, data, keep, last, user, cycle);
         return;
       end
-      if (dir == 0) begin
-        take_ds_output(port, valid, ready, data, keep, last, user, cycle);
+      if (dir == env.tx_dir) begin
+        take_tx_output(port, dir, valid, ready, data, keep, last, user, cycle);
         return;
       end
 
       if (expected[pd].size() == 0) begin
         if (valid)
-          lve_log::fail($sformatf("port %0d US output", port), "no beat",
+          lve_log::fail($sformatf("port %0d %s output", port, line_name(dir)), "no beat",
                         $sformatf("%016h/%02h/%0d/%016h", data, keep, last, user));
         return;
       end
@@ -1729,7 +1913,8 @@ package lve_tb_pkg;
         expected_t item = expected[pd].pop_front();
         longint unsigned latency = cycle - item.t;
         if (!item.late && cycle != eligible)
-          lve_log::fail($sformatf("port %0d US output cycle of beat in at %0d", port, item.t),
+          lve_log::fail($sformatf("port %0d %s output cycle of beat in at %0d", port,
+                                  line_name(dir), item.t),
                         $sformatf("%0d", eligible), $sformatf("%0d", cycle));
         if (latency < latency_min) latency_min = latency;
         if (latency > latency_max) latency_max = latency;
@@ -1740,7 +1925,8 @@ package lve_tb_pkg;
         // Reported once; the beat stays at the head so that a late beat does not shift the rest.
         expected[pd][0].late = 1'b1;
         out_bad[pd] = 1'b1;
-        lve_log::fail($sformatf("port %0d US output beat in at %0d", port, expected[pd][0].t),
+        lve_log::fail($sformatf("port %0d %s output beat in at %0d", port, line_name(dir),
+                                expected[pd][0].t),
                       $sformatf("%016h/%02h/%0d/%016h at %0d", expected[pd][0].data,
                                 expected[pd][0].keep, expected[pd][0].last, expected[pd][0].user,
                                 eligible), "no beat");
@@ -1750,16 +1936,17 @@ package lve_tb_pkg;
     // The delay line, read stage and output register are stepped on the sampled TREADY alone,
     // and the design's beats are matched in order with the beats leaving the output register.
     // Entries of dropped fragments also pass the read stage, which delays catching up.
-    function void take_ds_output(int port, bit valid, bit ready, logic [63:0] data,
+    function void take_tx_output(int port, int dir, bit valid, bit ready, logic [63:0] data,
                                  logic [7:0] keep, bit last, logic [63:0] user,
                                  longint unsigned cycle);
-      int pd = 2 * port;
+      int pd = 2 * port + dir;
+      string name = line_name(dir);
 
       // a held beat must stay put
       if (held[pd]) begin
         lve_log::check(valid && data == held_data[pd] && user == held_user[pd] &&
                        keep == held_keep[pd] && last == held_last[pd],
-                       $sformatf("port %0d DS output held beat", port), "stable",
+                       $sformatf("port %0d %s output held beat", port, name), "stable",
                        valid ? "changed" : "dropped TVALID");
       end
       held[pd] = valid && !ready;
@@ -1769,13 +1956,13 @@ package lve_tb_pkg;
       held_last[pd] = last;
 
       if (valid && ready) seen[pd].push_back('{data, keep, last, user, cycle});
-      env.coverage.ds_beat(port, valid, ready);
+      env.coverage.tx_beat(port, dir, valid, ready);
 
       // A design already ahead is reported once, at the cycle check of the beat it sent.
       if (out_full[pd] && !valid && !out_item[pd].late && seen[pd].size() == 0) begin
         out_item[pd].late = 1'b1;
         out_bad[pd] = 1'b1;
-        lve_log::fail($sformatf("port %0d DS output beat in at %0d", port, out_item[pd].t),
+        lve_log::fail($sformatf("port %0d %s output beat in at %0d", port, name, out_item[pd].t),
                       $sformatf("%016h/%02h/%0d/%016h presented", out_item[pd].data,
                                 out_item[pd].keep, out_item[pd].last, out_item[pd].user),
                       "no TVALID");
@@ -1811,7 +1998,7 @@ package lve_tb_pkg;
         expected_t item = departed[pd].pop_front();
         observed_t beat = seen[pd].pop_front();
         if (!item.late && beat.cycle != item.leave)
-          lve_log::fail($sformatf("port %0d DS output cycle of beat in at %0d", port, item.t),
+          lve_log::fail($sformatf("port %0d %s output cycle of beat in at %0d", port, name, item.t),
                         $sformatf("%0d", item.leave), $sformatf("%0d", beat.cycle));
         if (item.leave == item.t + env.latency) begin
           longint unsigned latency = beat.cycle - item.t;
@@ -1822,14 +2009,15 @@ package lve_tb_pkg;
           held_beats++;
         end
         env.progress = cycle;
-        compare(port, 0, item, beat.data, beat.keep, beat.last, beat.user, beat.cycle);
+        compare(port, dir, item, beat.data, beat.keep, beat.last, beat.user, beat.cycle);
       end
 
       foreach (departed[pd][index]) begin
         if (!departed[pd][index].late) begin
           departed[pd][index].late = 1'b1;
           out_bad[pd] = 1'b1;
-          lve_log::fail($sformatf("port %0d DS output beat in at %0d", port, departed[pd][index].t),
+          lve_log::fail($sformatf("port %0d %s output beat in at %0d", port, name,
+                                  departed[pd][index].t),
                         $sformatf("%016h/%02h/%0d/%016h at %0d", departed[pd][index].data,
                                   departed[pd][index].keep, departed[pd][index].last,
                                   departed[pd][index].user, departed[pd][index].leave),
@@ -1839,27 +2027,27 @@ package lve_tb_pkg;
 
       if (seen[pd].size() > 0 && expected[pd].size() == 0 && !read_full[pd] && !out_full[pd]) begin
         observed_t beat = seen[pd].pop_front();
-        lve_log::fail($sformatf("port %0d DS output at %0d", port, beat.cycle), "no beat",
+        lve_log::fail($sformatf("port %0d %s output at %0d", port, name, beat.cycle), "no beat",
                       $sformatf("%016h/%02h/%0d/%016h", beat.data, beat.keep, beat.last, beat.user));
       end
     endfunction
 
-    // US only. Each beat the model expects either leaves on time, or is replaced by a null
+    // Receive only. Each beat the model expects either leaves on time, or is replaced by a null
     // terminator, or is missing together with the rest of its fragment. A cut keeps the class
     // the fragment has from its decision, and its unsent bytes are counted there.
-    function void take_loose(int port, bit valid, logic [63:0] data, logic [7:0] keep, bit last,
-                             logic [63:0] user, longint unsigned cycle);
-      int pd = 2 * port + 1;
+    function void take_loose(int port, int dir, bit valid, logic [63:0] data, logic [7:0] keep,
+                             bit last, logic [63:0] user, longint unsigned cycle);
+      int pd = 2 * port + dir;
       string where;
       expected_t item;
       if (expected[pd].size() == 0 || expected[pd][0].t + env.latency > cycle) begin
         if (valid)
-          lve_log::fail($sformatf("port %0d US output", port), "no beat",
+          lve_log::fail($sformatf("port %0d %s output", port, line_name(dir)), "no beat",
                         $sformatf("%016h/%02h/%0d/%016h", data, keep, last, user));
         return;
       end
       item = expected[pd].pop_front();
-      where = $sformatf("port %0d US beat in at %0d", port, item.t);
+      where = $sformatf("port %0d %s beat in at %0d", port, line_name(dir), item.t);
       if (item.beat == 0) loose_state[pd] = 0;
 
       if (!valid) begin
@@ -1870,7 +2058,7 @@ package lve_tb_pkg;
                          "no beat");
           loose_state[pd] = 1;
           loose_contract[pd]++;
-          env.coverage.outcome(1, lve_coverage::DROPPED, lve_reg("CLASS_CONTRACT"));
+          env.coverage.outcome(dir, lve_coverage::DROPPED, lve_reg("CLASS_CONTRACT"));
         end else if (loose_state[pd] == 2 && loose_kept[pd] != 0) begin
           loose_kept_bytes[pd][loose_kept[pd]] += popcount8(item.keep);
         end
@@ -1890,18 +2078,18 @@ package lve_tb_pkg;
                        $sformatf("%016h/%02h/%0d/%016h, beat %0d", data, keep, last, user, item.beat));
         loose_state[pd] = 2;
         loose_kept[pd] = decided;
-        if (decided != 0) env.coverage.outcome(1, lve_coverage::FLAGGED, decided);
-        else env.coverage.outcome(1, lve_coverage::CUT, lve_reg("CLASS_CONTRACT"));
+        if (decided != 0) env.coverage.outcome(dir, lve_coverage::FLAGGED, decided);
+        else env.coverage.outcome(dir, lve_coverage::CUT, lve_reg("CLASS_CONTRACT"));
         if (decided != 0) loose_kept_bytes[pd][decided] += popcount8(item.keep);
         else loose_contract[pd]++;
       end else begin
-        compare(port, 1, item, data, keep, last, user, cycle);
+        compare(port, dir, item, data, keep, last, user, cycle);
         loose_bytes_out[pd] += popcount8(keep);
         if ((item.flags & BEAT_FRAGMENT_END) && !(item.flags & BEAT_MARK) &&
             ((item.flags >> 8) & 15) == 0)
           loose_passed[pd]++;
         if ((item.flags & BEAT_FRAGMENT_END) && !(item.flags & BEAT_MARK))
-          env.coverage.fragment_end(1, item.flags);
+          env.coverage.fragment_end(dir, item.flags);
       end
       env.progress = cycle;
     endfunction
@@ -1919,22 +2107,36 @@ package lve_tb_pkg;
           continue;
         end
         for (int port = 0; port < env.ports; port++) begin
-          if (metering && !ds_in.tready[port]) begin
+          virtual lve_stream_if tx_in = env.in_vif(env.tx_dir);
+          virtual lve_stream_if rx_in = env.in_vif(env.rx_dir);
+          virtual lve_stream_if tx_out = env.out_vif(env.tx_dir);
+          virtual lve_stream_if rx_out = env.out_vif(env.rx_dir);
+          if (metering && !tx_in.tready[port]) begin
             ready_low[port]++;
-            if (ds_in.tvalid[port]) ready_stalls[port]++;
+            if (tx_in.tvalid[port]) ready_stalls[port]++;
           end
 
-          // US ahead of DS, the order of the port merge
-          if (us_in.tvalid[port])
-            take_input(port, 1, us_in.tdata[port], us_in.tkeep[port], us_in.tlast[port],
-                       us_in.tuser[port], cycle);
-          if (ds_in.tvalid[port] && ds_in.tready[port])
-            take_input(port, 0, ds_in.tdata[port], ds_in.tkeep[port], ds_in.tlast[port],
-                       ds_in.tuser[port], cycle);
-          take_output(port, 1, us_out.tvalid[port], 1'b1, us_out.tdata[port], us_out.tkeep[port],
-                      us_out.tlast[port], us_out.tuser[port], cycle);
-          take_output(port, 0, ds_out.tvalid[port], ds_out.tready[port], ds_out.tdata[port],
-                      ds_out.tkeep[port], ds_out.tlast[port], ds_out.tuser[port], cycle);
+          // The sender of a receive direction does not look at TREADY, which may be low only
+          // in reset.
+          if (!rx_in.tready[port]) begin
+            if (rx_ready_low == 0)
+              lve_log::fail($sformatf("port %0d %s input TREADY out of reset", port,
+                                      line_name(env.rx_dir)), "1", "0");
+            rx_ready_low++;
+          end
+
+          // receive ahead of transmit, the order of the port merge
+          if (rx_in.tvalid[port])
+            take_input(port, env.rx_dir, rx_in.tdata[port], rx_in.tkeep[port], rx_in.tlast[port],
+                       rx_in.tuser[port], cycle);
+          if (tx_in.tvalid[port] && tx_in.tready[port])
+            take_input(port, env.tx_dir, tx_in.tdata[port], tx_in.tkeep[port], tx_in.tlast[port],
+                       tx_in.tuser[port], cycle);
+          take_output(port, env.rx_dir, rx_out.tvalid[port], 1'b1, rx_out.tdata[port],
+                      rx_out.tkeep[port], rx_out.tlast[port], rx_out.tuser[port], cycle);
+          take_output(port, env.tx_dir, tx_out.tvalid[port], tx_out.tready[port],
+                      tx_out.tdata[port], tx_out.tkeep[port], tx_out.tlast[port],
+                      tx_out.tuser[port], cycle);
         end
       end
     endtask
@@ -1952,6 +2154,13 @@ package lve_tb_pkg;
     int                   ports;
     int                   pipelines;
     int                   latency;
+    bit                   onu;
+    int                   tx_dir;
+    int                   rx_dir;
+    int                   cls_rows = 256;
+    int                   stash = 8;
+    int                   ecc_rows = ECC_ROWS;  // rows each scrub pass reads
+    bit                   backdoor = 1'b1;  // key store rows reachable from lve_tb_top
     lve_apb_driver        apb;
     lve_scoreboard        scoreboard;
     lve_coverage          coverage;
@@ -1986,7 +2195,7 @@ package lve_tb_pkg;
     function new(virtual lve_tb_ctl_if ctl, virtual lve_apb_if apb_vif,
                  virtual lve_stream_if ds_in, virtual lve_stream_if ds_out,
                  virtual lve_stream_if us_in, virtual lve_stream_if us_out, int ports,
-                 int pipelines, int latency);
+                 int pipelines, int latency, bit onu);
       this.ctl = ctl;
       this.apb_vif = apb_vif;
       this.ds_in = ds_in;
@@ -1996,9 +2205,18 @@ package lve_tb_pkg;
       this.ports = ports;
       this.pipelines = pipelines;
       this.latency = latency;
+      this.onu = onu;
+      tx_dir = onu ? 1 : 0;
+      rx_dir = 1 - tx_dir;
+      if (onu) begin
+        onus_used = 1;
+        pids_per_onu = 6;
+        ecc_rows = 4;
+      end
       apb = new(apb_vif, this);
       scoreboard = new(this);
       coverage = new();
+      coverage.tx_dir = tx_dir;
       scoreboard.ds_in = ds_in;
       scoreboard.ds_out = ds_out;
       scoreboard.us_in = us_in;
@@ -2008,10 +2226,21 @@ package lve_tb_pkg;
       for (int port = 0; port < ports; port++) begin
         framers[2*port] = new(this, ds_in, port, 0);
         framers[2*port+1] = new(this, us_in, port, 1);
-        sinks[port] = new(ds_out, port);
+        sinks[port] = new(out_vif(tx_dir), port);
         frame_base[port] = {16'($urandom_range(16'h7FFF)), 32'($urandom())};
       end
       lve_model_init(ports);
+      lve_model_set_role(onu);
+    endfunction
+
+    function virtual lve_stream_if in_vif(int dir);
+      if (dir) return us_in;
+      return ds_in;
+    endfunction
+
+    function virtual lve_stream_if out_vif(int dir);
+      if (dir) return us_out;
+      return ds_out;
     endfunction
 
     // PROVISIONING SHADOW
@@ -2067,6 +2296,7 @@ package lve_tb_pkg;
         ds_in.tvalid[port] <= 1'b0;
         us_in.tvalid[port] <= 1'b0;
         ds_out.tready[port] <= 1'b1;
+        us_out.tready[port] <= 1'b1;
       end
       repeat (cycles) @(posedge ctl.clk);
       lve_model_reset();
@@ -2107,6 +2337,10 @@ package lve_tb_pkg;
       apb.read(reg_addr("CONFIG"), value);
       lve_log::check_value("CONFIG.ports", ports, lve_reg_config_ports(value));
       lve_log::check_value("CONFIG.pipelines", pipelines, lve_reg_config_pipelines(value));
+      if (lve_reg("CONFIG_ROLE_ONU") < 0)
+        lve_log::fail("CONFIG.role", "CONFIG_ROLE_ONU in the register map", "no such symbol");
+      else
+        lve_log::check_value("CONFIG.role", onu, (value & lve_reg("CONFIG_ROLE_ONU")) != 0);
       apb.read(reg_addr("FRAME_LEN_DS"), value);
       lve_log::check_value("FRAME_LEN_DS reset", lve_reg("FRAME_LEN_RESET"), 32'(value));
       apb.read(reg_addr("GRACE"), value);
@@ -2218,16 +2452,20 @@ package lve_tb_pkg;
       return top + ahead;
     endfunction
 
+    // An ONU drops other ONUs' fragments and keeps their class out of the interrupt.
     task configure(int policy_bits);
-      policy = policy_bits & lve_reg("US_POLICY_MASK");
+      int port_id_bit = 1 << int'(ERR_PORT_ID);
+      if (onu) policy_bits |= port_id_bit;
+      policy = policy_bits & lve_reg("RX_POLICY_MASK");
       apb.write(reg_addr("FRAME_LEN_DS"), frame_length[0]);
       apb.write(reg_addr("FRAME_LEN_US"), frame_length[1]);
       apb.write(reg_addr("GRACE"), grace);
-      apb.write(reg_addr("US_POLICY"), policy);
+      apb.write(reg_addr("RX_POLICY"), policy);
+      if (onu) apb.write(reg_addr("IRQ_ENABLE"), lve_reg("IRQ_MASK") & ~port_id_bit);
       begin
         int value;
-        apb.read(reg_addr("US_POLICY"), value);
-        lve_log::check_value("US_POLICY read back", policy, 32'(value));
+        apb.read(reg_addr("RX_POLICY"), value);
+        lve_log::check_value("RX_POLICY read back", policy, 32'(value));
         apb.read(reg_addr("FRAME_LEN_US"), value);
         lve_log::check_value("FRAME_LEN_US read back", frame_length[1], 32'(value));
       end

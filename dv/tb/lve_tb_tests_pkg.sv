@@ -75,10 +75,10 @@ package lve_tb_tests_pkg;
 
     task set_policy(int bits);
       int value;
-      env.policy = bits & lve_reg("US_POLICY_MASK");
-      env.apb.write(reg_addr("US_POLICY"), env.policy);
-      env.apb.read(reg_addr("US_POLICY"), value);
-      lve_log::check_value("US_POLICY read back", env.policy, 32'(value));
+      env.policy = bits & lve_reg("RX_POLICY_MASK");
+      env.apb.write(reg_addr("RX_POLICY"), env.policy);
+      env.apb.read(reg_addr("RX_POLICY"), value);
+      lve_log::check_value("RX_POLICY read back", env.policy, 32'(value));
     endtask
 
     // New key into the slot DS is not using, then a switch to it.
@@ -118,12 +118,27 @@ package lve_tb_tests_pkg;
     function void set_framers(pace_e pace, int min_length, int max_length, int long_percent,
                               int clear_percent);
       for (int pd = 0; pd < 2 * env.ports; pd++) begin
-        env.framers[pd].pace = pd % 2 ? PACE_LINE : pace;
+        env.framers[pd].pace = env.framers[pd].transmit ? pace : PACE_LINE;
         env.framers[pd].min_length = min_length;
         env.framers[pd].max_length = max_length;
         env.framers[pd].long_percent = long_percent;
         env.framers[pd].clear_percent = clear_percent;
       end
+    endfunction
+
+    // Idle gaps before the bursts of a transmit direction, so that a burst starts from an
+    // empty engine.
+    function void set_burst_gaps(int cycles);
+      for (int pd = 0; pd < 2 * env.ports; pd++)
+        if (env.framers[pd].transmit && env.framers[pd].bursts)
+          env.framers[pd].burst_gap_max = cycles;
+    endfunction
+
+    // The receive direction of an ONU also carries the fragments of other ONUs.
+    function void set_foreign(int percent);
+      for (int pd = 0; pd < 2 * env.ports; pd++)
+        if (!env.framers[pd].transmit && !env.framers[pd].bursts)
+          env.framers[pd].foreign_percent = percent;
     endfunction
 
     function void set_sinks(sink_e mode, int ready_percent);
@@ -269,11 +284,11 @@ package lve_tb_tests_pkg;
         for (int port = 0; port < env.ports; port++) begin
           for (int dir = 0; dir < 2; dir++) begin
             int pd = 2 * port + dir;
-            bit taken = dir ? env.us_out.tvalid[port] :
-                              env.ds_out.tvalid[port] && env.ds_out.tready[port];
-            logic [7:0] keep = dir ? env.us_out.tkeep[port] : env.ds_out.tkeep[port];
-            bit last = dir ? env.us_out.tlast[port] : env.ds_out.tlast[port];
-            logic [63:0] user = dir ? env.us_out.tuser[port] : env.ds_out.tuser[port];
+            virtual lve_stream_if out = env.out_vif(dir);
+            bit taken = out.tvalid[port] && out.tready[port];
+            logic [7:0] keep = out.tkeep[port];
+            bit last = out.tlast[port];
+            logic [63:0] user = out.tuser[port];
             if (!taken) continue;
             if (!in_packet[pd]) begin
               first_user[pd] = user;
@@ -339,6 +354,8 @@ package lve_tb_tests_pkg;
     virtual task body();
       bring_up(8'b0101_0100);
       set_framers(PACE_FULL, 1, 200, 5, 30);
+      set_foreign(10);
+      set_burst_gaps(200);
       set_sinks(SINK_RANDOM, 80);
       env.start_traffic();
       wait_cycles(cycles);
@@ -360,6 +377,8 @@ package lve_tb_tests_pkg;
         env.framers[pd].long_length = 1400;
         env.framers[pd].max_window = 1400;
       end
+      set_foreign(10);
+      set_burst_gaps(300);
       set_sinks(SINK_RANDOM, 75);
       env.start_traffic();
       for (int port = 0; port < env.ports; port++) begin
@@ -399,17 +418,22 @@ package lve_tb_tests_pkg;
     endfunction
 
     // The scrubber runs at its shortest interval and single flips force repairs, neither of
-    // which may move a beat.
+    // which may move a beat. Transmit bursts follow idle gaps, so that each starts from an
+    // empty engine.
     virtual task body();
       bring_up(0);
       env.ecc_control(1'b1, 1);
       set_framers(PACE_FULL, 1, 300, 5, 20);
+      set_foreign(10);
+      set_burst_gaps(200);
       set_sinks(SINK_READY, 100);
       env.start_traffic();
-      force_repairs(lve_log::now() + cycles);
+      if (env.backdoor) force_repairs(lve_log::now() + cycles);
+      else wait_cycles(cycles);
       finish();
       lve_log::check(env.scoreboard.latency_beats > 1000, "latency sample", "over 1000 beats",
                      $sformatf("%0d", env.scoreboard.latency_beats));
+      lve_log::check_value("held beats without backpressure", 0, env.scoreboard.held_beats);
       lve_log::check(env.scoreboard.latency_min == env.latency &&
                      env.scoreboard.latency_max == env.latency, "latency of unheld beats",
                      $sformatf("%0d", env.latency),
@@ -458,7 +482,7 @@ package lve_tb_tests_pkg;
 
       class_total(lve_reg("CLASS_DEADLINE"), deadline);
       lve_log::check_value("deadline fragments", 0, deadline);
-      lve_log::check(env.scoreboard.held_beats > 1000, "held DS beats", "over 1000",
+      lve_log::check(env.scoreboard.held_beats > 1000, "held transmit beats", "over 1000",
                      $sformatf("%0d", env.scoreboard.held_beats));
     endtask
   endclass
@@ -488,7 +512,7 @@ package lve_tb_tests_pkg;
       for (int round = 0; round < $size(FAULTS); round++) begin
         for (int pd = 0; pd < 2 * env.ports; pd++) begin
           fault_e kind = FAULTS[(round + pd) % $size(FAULTS)];
-          if (pd % 2 == 0 && (kind == FAULT_KEY_INDEX_3 || kind == FAULT_EMPTY_SLOT))
+          if (env.framers[pd].transmit && (kind == FAULT_KEY_INDEX_3 || kind == FAULT_EMPTY_SLOT))
             kind = FAULT_TLAST_LATE;
           env.framers[pd].faults.push_back(kind);
         end
@@ -521,15 +545,17 @@ package lve_tb_tests_pkg;
       expect_command(op_load, 0, 0, slot_b, 0, ok, "key load B");
       void'(lve_model_confirmed(0, 0, count));
       expect_command(op_announce, 0, 0, slot_b, count, lve_reg("RES_PAST"), "announce in the past");
-      expect_command(op_announce, 0, 0, lve_reg_entry(100, 0, 0, 1), env.next_switch_frame(0, 3),
-                     lve_reg("RES_EMPTY"), "announce onto an empty slot");
+      expect_command(op_announce, 0, 0,
+                     env.onu ? lve_reg_entry(0, 1, 0, 1) : lve_reg_entry(100, 0, 0, 1),
+                     env.next_switch_frame(0, 3), lve_reg("RES_EMPTY"),
+                     "announce onto an empty slot");
       switch_frame = env.next_switch_frame(0, 2);
       expect_command(op_announce, 0, 0, slot_b, switch_frame, ok, "announce B");
       expect_command(op_load, 0, 0, slot_b, 0, lve_reg("RES_PENDING"), "key load into pending B");
       expect_command(op_announce, 0, 0, slot_a, switch_frame, lve_reg("RES_ACTIVE"),
                      "announce onto active A");
 
-      // DS ahead of US: half taken
+      // DS ahead of US: half taken. The receive grace window then opens on either line.
       env.framers[1].hold = 1'b1;
       wait_confirmed(0, 0, switch_frame);
       expect_command(op_announce, 0, 0, slot_a, env.next_switch_frame(0, 3), lve_reg("RES_HALF"),
@@ -554,8 +580,8 @@ package lve_tb_tests_pkg;
     task classifier_phase();
       int port_id = env.pid_list[0][0];
       int absent = env.unknown_pid(0);
-      expect_command(lve_reg("OP_INSERT"), 0, port_id, lve_reg_entry(1, 0, 1, 0), 0,
-                     lve_reg("RES_DUPLICATE"), "duplicate insert");
+      expect_command(lve_reg("OP_INSERT"), 0, port_id, lve_reg_entry(env.onus_used - 1, 0, 1, 0),
+                     0, lve_reg("RES_DUPLICATE"), "duplicate insert");
       expect_command(lve_reg("OP_DELETE"), 0, absent, 0, 0, lve_reg("RES_MISSING"), "delete absent");
       expect_command(lve_reg("OP_MODIFY"), 0, absent, 0, 0, lve_reg("RES_MISSING"), "modify absent");
       expect_command(lve_reg("OP_READ"), 0, absent, 0, 0, lve_reg("RES_MISSING"), "read absent");
@@ -564,6 +590,19 @@ package lve_tb_tests_pkg;
       if (env.ports < MAX_PORTS)
         expect_command(lve_reg("OP_READ"), env.ports, port_id, 0, 0, lve_reg("RES_BAD_ARGUMENT"),
                        "port above CONFIG.ports");
+
+      // the ONU build holds ONU 0 and the broadcast context only
+      if (env.onu) begin
+        expect_command(lve_reg("OP_INSERT"), 0, absent, lve_reg_entry(1, 0, 1, 0), 0,
+                       lve_reg("RES_BAD_ARGUMENT"), "insert for ONU 1");
+        expect_command(lve_reg("OP_KEY_LOAD"), 0, 0, lve_reg_entry(2, 0, 0, 1), 0,
+                       lve_reg("RES_BAD_ARGUMENT"), "key load for ONU 2");
+        expect_command(lve_reg("OP_ANNOUNCE"), 0, 0, lve_reg_entry(100, 0, 0, 1),
+                       env.next_switch_frame(0, 3), lve_reg("RES_BAD_ARGUMENT"),
+                       "announce for ONU 100");
+        expect_command(lve_reg("OP_MODIFY"), 0, port_id, lve_reg_entry(127, 0, 1, 0), 0,
+                       lve_reg("RES_BAD_ARGUMENT"), "modify to ONU 127");
+      end
     endtask
 
     task apb_phase();
@@ -634,6 +673,8 @@ package lve_tb_tests_pkg;
       bring_up(8'b0010_0100);
       set_framers(PACE_FULL, 1, 300, 25, 20);
       for (int pd = 0; pd < 2 * env.ports; pd++) env.framers[pd].max_window = 1400;
+      set_foreign(5);
+      set_burst_gaps(100);
       set_sinks(SINK_RANDOM, 80);
 
       // length faults in the first frame, which is unconfirmed, so the fragments are dropped
@@ -671,30 +712,32 @@ package lve_tb_tests_pkg;
       cycles = 5000;
     endfunction
 
-    // A US beat in the first cycle is ignored, one in the sixth is dropped under init. The DS
-    // beat waits for TREADY, which stays low until the engine is ready.
+    // A receive beat in the first cycle is ignored, one in the sixth is dropped under init. The
+    // transmit beat waits for TREADY, which stays low until the engine is ready.
     task early_traffic();
+      virtual lve_stream_if tx_in = env.in_vif(env.tx_dir);
+      virtual lve_stream_if rx_in = env.in_vif(env.rx_dir);
       lve_desc_t desc = '0;
       desc.port_id = 16'h0123;
       desc.length = 14'd8;
-      env.ds_in.tvalid[0] <= 1'b1;
-      env.ds_in.tdata[0]  <= '0;
-      env.ds_in.tkeep[0]  <= 8'hFF;
-      env.ds_in.tlast[0]  <= 1'b1;
-      env.ds_in.tuser[0]  <= desc;
+      tx_in.tvalid[0] <= 1'b1;
+      tx_in.tdata[0]  <= '0;
+      tx_in.tkeep[0]  <= 8'hFF;
+      tx_in.tlast[0]  <= 1'b1;
+      tx_in.tuser[0]  <= desc;
       for (int step = 0; step < 6; step++) begin
-        env.us_in.tvalid[0] <= step == 0 || step == 5;
-        env.us_in.tdata[0]  <= {$urandom(), $urandom()};
-        env.us_in.tkeep[0]  <= 8'hFF;
-        env.us_in.tlast[0]  <= 1'b1;
-        env.us_in.tuser[0]  <= desc;
+        rx_in.tvalid[0] <= step == 0 || step == 5;
+        rx_in.tdata[0]  <= {$urandom(), $urandom()};
+        rx_in.tkeep[0]  <= 8'hFF;
+        rx_in.tlast[0]  <= 1'b1;
+        rx_in.tuser[0]  <= desc;
         @(posedge env.ctl.clk);
         if (step < 3)
-          lve_log::check(!env.ds_in.tready[0], "DS TREADY right after reset", "0", "1");
+          lve_log::check(!tx_in.tready[0], "transmit TREADY right after reset", "0", "1");
       end
-      env.us_in.tvalid[0] <= 1'b0;
-      while (!env.ds_in.tready[0]) @(posedge env.ctl.clk);
-      env.ds_in.tvalid[0] <= 1'b0;
+      rx_in.tvalid[0] <= 1'b0;
+      while (!tx_in.tready[0]) @(posedge env.ctl.clk);
+      tx_in.tvalid[0] <= 1'b0;
     endtask
 
     task first_access();
@@ -713,6 +756,8 @@ package lve_tb_tests_pkg;
 
       bring_up(0);
       set_framers(PACE_FULL, 1, 300, 5, 30);
+      set_foreign(10);
+      set_burst_gaps(100);
       set_sinks(SINK_RANDOM, 80);
       env.start_traffic();
       wait_cycles(cycles / 2 + $urandom_range(500));
@@ -726,8 +771,8 @@ package lve_tb_tests_pkg;
         early_traffic();
       join
       env.wait_ready();
-      lve_model_counter(0, 1, lve_reg("CLASS_INIT"), init_frags, init_bytes);
-      lve_log::check_value("US fragments counted under init", 1, init_frags);
+      lve_model_counter(0, env.rx_dir, lve_reg("CLASS_INIT"), init_frags, init_bytes);
+      lve_log::check_value("receive fragments counted under init", 1, init_frags);
 
       // stale entries must not survive: the same port IDs come back inverted
       env.configure(0);
@@ -784,11 +829,19 @@ package lve_tb_tests_pkg;
       snapshot(0);
     endtask
 
+    // A transmit direction with bursts leaves idle words between its bursts, and now and then
+    // replaces a burst by a stretch of one-beat bursts at a packet every two cycles.
     virtual task body();
       env.frame_length = '{12288, 12288};
       bring_up(0);
       set_framers(PACE_LINE, 16, 16, 0, 0);
-      for (int pd = 0; pd < 2 * env.ports; pd++) env.framers[pd].back_to_back = 1'b1;
+      for (int pd = 0; pd < 2 * env.ports; pd++) begin
+        env.framers[pd].back_to_back = 1'b1;
+        if (env.framers[pd].transmit && env.framers[pd].bursts) begin
+          env.framers[pd].gap_words_max = 24;
+          env.framers[pd].stretch_percent = 10;
+        end
+      end
       set_sinks(SINK_READY, 100);
       env.ecc_control(1'b1, 1);
       env.scoreboard.metering = 1'b1;
@@ -797,7 +850,7 @@ package lve_tb_tests_pkg;
         snapshot_after_first_frames();
       join_none
       stop_cycle = lve_log::now() + cycles;
-      force_repairs(stop_cycle, 8, 500);
+      if (env.backdoor) force_repairs(stop_cycle, 8, 500);
       while (lve_log::now() < stop_cycle) wait_cycles(1);
       env.scoreboard.metering = 1'b0;
       stop_cycle = lve_log::now();
@@ -872,7 +925,7 @@ package lve_tb_tests_pkg;
                        $sformatf("%s beats encrypted after the first frame", name),
                        $sformatf("%0d", beats), $sformatf("%0d", env.scoreboard.meter_crypt[pd]));
 
-        if (dir == 1) begin
+        if (dir == env.rx_dir) begin
           env.read_counter(port, dir, contract, contract_frags, bytes);
           lve_log::check_value($sformatf("%s contract fragments", name), 0, contract_frags);
           lve_log::check_value($sformatf("%s beats out and dropped", name),
@@ -885,6 +938,12 @@ package lve_tb_tests_pkg;
         end else begin
           lve_log::note($sformatf("%s: TREADY low in %0d cycles, %0d of them with TVALID", name,
                                   env.scoreboard.ready_low[port], env.scoreboard.ready_stalls[port]));
+          if (env.framers[pd].stretch_percent > 0) begin
+            lve_log::check(env.framers[pd].stretches > 0,
+                           $sformatf("%s stretches of one-beat bursts", name), "some", "none");
+            lve_log::note($sformatf("%s: %0d stretches of one-beat bursts", name,
+                                    env.framers[pd].stretches));
+          end
         end
       end
     endtask
@@ -914,6 +973,8 @@ package lve_tb_tests_pkg;
       env.scoreboard.campaign = 1'b1;
       bring_up(0);
       set_framers(PACE_FULL, 1, 200, 10, 20);
+      set_foreign(5);
+      set_burst_gaps(100);
       set_sinks(SINK_RANDOM, 85);
       env.start_traffic();
       wait_all_confirmed();
@@ -921,7 +982,7 @@ package lve_tb_tests_pkg;
         int pd = $urandom_range(2 * env.ports - 1);
         lve_framer framer = env.framers[pd];
         fault_e kind = KINDS[$urandom_range($size(KINDS) - 1)];
-        if (pd % 2 == 0 && kind == FAULT_KEY_INDEX_3) kind = FAULT_HEADER;
+        if (framer.transmit && kind == FAULT_KEY_INDEX_3) kind = FAULT_HEADER;
         if (framer.faults.size() == 0 && !framer.probe_next_fragment && !framer.fault_in_frame) begin
           framer.faults.push_back(kind);
           injected++;
@@ -953,7 +1014,9 @@ package lve_tb_tests_pkg;
       forever begin
         @(posedge env.ctl.clk);
         for (int port = 0; port < env.ports; port++)
-          if (env.live && env.ds_in.tvalid[port] && !env.ds_in.tready[port]) stalls++;
+          if (env.live && env.in_vif(env.tx_dir).tvalid[port] &&
+              !env.in_vif(env.tx_dir).tready[port])
+            stalls++;
       end
     endtask
 
@@ -961,7 +1024,7 @@ package lve_tb_tests_pkg;
       longint unsigned deadline, contract;
       bring_up(0);
       set_framers(PACE_FULL, 1, 8, 0, 50);
-      for (int pd = 0; pd < 2 * env.ports; pd += 2) env.framers[pd].idle_percent = 0;
+      for (int pd = env.tx_dir; pd < 2 * env.ports; pd += 2) env.framers[pd].idle_percent = 0;
       for (int port = 0; port < env.ports; port++) begin
         env.sinks[port].mode = SINK_HOLD;
         env.sinks[port].hold_cycles = $urandom_range(600, 300);
@@ -978,10 +1041,10 @@ package lve_tb_tests_pkg;
       class_total(lve_reg("CLASS_CONTRACT"), contract);
       lve_log::check_value("deadline fragments", 0, deadline);
       lve_log::check_value("contract fragments", 0, contract);
-      lve_log::check(env.scoreboard.held_beats > 1000, "held DS beats", "over 1000",
+      lve_log::check(env.scoreboard.held_beats > 1000, "held transmit beats", "over 1000",
                      $sformatf("%0d", env.scoreboard.held_beats));
-      lve_log::check(stalls > 0, "DS input stalled by full records", "some cycles", "none");
-      lve_log::note($sformatf("%0d DS input cycles stalled, %0d held beats", stalls,
+      lve_log::check(stalls > 0, "transmit input stalled by full records", "some cycles", "none");
+      lve_log::note($sformatf("%0d transmit input cycles stalled, %0d held beats", stalls,
                               env.scoreboard.held_beats));
     endtask
   endclass
@@ -1006,14 +1069,15 @@ package lve_tb_tests_pkg;
       // port IDs on port 0 that carry no traffic
       for (int index = 0; index < 8; index++) begin
         int port_id = env.unknown_pid(0);
-        env.command(lve_reg("OP_INSERT"), 0, port_id, lve_reg_entry(index, 0, 1, 0), '0, 0, result,
+        int onu = index % env.onus_used;
+        env.command(lve_reg("OP_INSERT"), 0, port_id, lve_reg_entry(onu, 0, 1, 0), '0, 0, result,
                     lve_reg("RES_OK"));
-        env.shadow[0][port_id] = '{index, 1'b0, 1'b1};
+        env.shadow[0][port_id] = '{onu, 1'b0, 1'b1};
         spare.push_back(port_id);
       end
 
       set_framers(PACE_FULL, 1, 300, 5, 30);
-      env.framers[0].idle_percent = 0;
+      env.framers[env.tx_dir].idle_percent = 0;
       set_sinks(SINK_READY, 100);
       env.start_traffic(64'b11);
       wait_all_confirmed_port(0);
@@ -1025,7 +1089,8 @@ package lve_tb_tests_pkg;
         case ($urandom_range(2))
           0: env.command(read_op, 0, port_id, 0, '0, 0, result, lve_reg("RES_OK"), 1'b0);
           1: env.command(modify_op, 0, port_id,
-                         lve_reg_entry($urandom_range(127), 0, $urandom_range(1), 0), '0, 0, result,
+                         lve_reg_entry(env.onu ? 0 : $urandom_range(127), 0, $urandom_range(1), 0),
+                         '0, 0, result,
                          lve_reg("RES_OK"), 1'b0);
           default: begin
             env.command(load_op, 0, 0, lve_reg_entry($urandom_range(env.onus_used - 1), 0, 0, 0),
@@ -1061,9 +1126,9 @@ package lve_tb_tests_pkg;
     task monitor();
       forever begin
         @(posedge env.ctl.clk);
-        if (counting && env.ds_in.tvalid[0]) begin
+        if (counting && env.in_vif(env.tx_dir).tvalid[0]) begin
           offered++;
-          if (env.ds_in.tready[0]) accepted++;
+          if (env.in_vif(env.tx_dir).tready[0]) accepted++;
           else stalls++;
         end
       end
@@ -1071,24 +1136,26 @@ package lve_tb_tests_pkg;
 
     virtual task body();
       env.frame_cycles = 2100;
-      env.frame_length = '{16384, 2048};
+      env.frame_length[env.tx_dir] = 16384;
+      env.frame_length[env.rx_dir] = 2048;
       bring_up(0);
       set_framers(PACE_FULL, 1024, 1024, 0, 0);
-      env.framers[0].idle_percent = 0;
-      env.framers[0].bcast_percent = 0;
+      env.framers[env.tx_dir].idle_percent = 0;
+      env.framers[env.tx_dir].bcast_percent = 0;
+      env.framers[env.tx_dir].max_window = 16384;
       set_sinks(SINK_READY, 100);
       fork
         monitor();
       join_none
-      env.start_traffic(64'b1);
-      wait_confirmed(0, 0, env.frame_base[0] + 1);
+      env.start_traffic(64'b1 << env.tx_dir);
+      wait_confirmed(0, env.tx_dir, env.frame_base[0] + 1);
       counting = 1'b1;
       wait_cycles(cycles);
       counting = 1'b0;
       finish();
 
-      lve_log::check_value("DS input cycles with TVALID and no TREADY", 0, stalls);
-      lve_log::check(offered > cycles * 9 / 10, "DS beats offered", $sformatf("over %0d", cycles * 9 / 10),
+      lve_log::check_value("transmit input cycles with TVALID and no TREADY", 0, stalls);
+      lve_log::check(offered > cycles * 9 / 10, "transmit beats offered", $sformatf("over %0d", cycles * 9 / 10),
                      $sformatf("%0d", offered));
       lve_log::check(env.scoreboard.held_beats == 0 && env.scoreboard.latency_min == env.latency &&
                      env.scoreboard.latency_max == env.latency, "latency with no backpressure",
@@ -1108,13 +1175,13 @@ package lve_tb_tests_pkg;
     endfunction
 
     virtual task body();
-      int pd = 1;
+      int pd = env.rx_dir;
       bring_up(0);
       set_framers(PACE_FULL, 1, 300, 10, 20);
       set_sinks(SINK_RANDOM, 85);
 
-      // Port 0 US sends a beat every cycle once its frames are confirmed, so that no flagged
-      // fragment is cut. Its marks follow an idle gap, so that they find room.
+      // The receive direction of port 0 sends a beat every cycle once its frames are confirmed,
+      // so that no flagged fragment is cut. Its marks follow an idle gap, so that they find room.
       env.scoreboard.loose[pd] = 1'b1;
       env.framers[pd].mark_gap = 64;
       env.framers[pd].min_length = 64;
@@ -1127,11 +1194,11 @@ package lve_tb_tests_pkg;
       wait_cycles(cycles);
       finish();
 
-      lve_log::check(env.scoreboard.loose_contract[pd] > 0, "port 0 US contract fragments",
+      lve_log::check(env.scoreboard.loose_contract[pd] > 0, "port 0 receive contract fragments",
                      "some", "none");
-      lve_log::check(env.scoreboard.loose_passed[pd] > 0, "port 0 US fragments passed", "some",
-                     "none");
-      lve_log::note($sformatf("port 0 US: %0d fragments passed, %0d dropped or cut, %0d of %0d bytes out",
+      lve_log::check(env.scoreboard.loose_passed[pd] > 0, "port 0 receive fragments passed",
+                     "some", "none");
+      lve_log::note($sformatf("port 0 receive: %0d fragments passed, %0d dropped or cut, %0d of %0d bytes out",
                               env.scoreboard.loose_passed[pd], env.scoreboard.loose_contract[pd],
                               env.scoreboard.loose_bytes_out[pd], env.scoreboard.input_bytes[pd]));
     endtask
@@ -1186,6 +1253,7 @@ package lve_tb_tests_pkg;
       env.frame_cycles = 700;
       bring_up(8'b0000_1000);
       set_framers(PACE_FULL, 32, 200, 5, 20);
+      set_foreign(5);
       set_sinks(SINK_RANDOM, 85);
       env.start_traffic();
       wait_all_confirmed();
@@ -1239,9 +1307,10 @@ package lve_tb_tests_pkg;
       classes = '{header, key, reuse};
     endfunction
 
-    // Faults go to the US of the even ports only, so the odd ports carry clean traffic.
+    // Faults go to the receive direction of the even ports only, so the odd ports carry clean
+    // traffic.
     function bit faulted(int pd);
-      return pd % 2 == 1 && (pd / 2) % 2 == 0;
+      return pd % 2 == env.rx_dir && (pd / 2) % 2 == 0;
     endfunction
 
     function void snapshot(int which);
@@ -1268,7 +1337,8 @@ package lve_tb_tests_pkg;
     function void expect_outcome(int which, int pd, int cls, bit drop, string what,
                                  int count = -1);
       longint unsigned frags, bytes, beats;
-      string where = $sformatf("port %0d US %s, class %0d", pd / 2, what, cls);
+      string where = $sformatf("port %0d %s %s, class %0d", pd / 2, pd % 2 ? "US" : "DS", what,
+                               cls);
       delta(which, pd, cls, frags, bytes, beats);
       if (count >= 0) lve_log::check_value({where, " fragments"}, count, frags);
       else lve_log::check(frags > 0, {where, " fragments"}, "some", "none");
@@ -1365,12 +1435,15 @@ package lve_tb_tests_pkg;
       env.frame_cycles = 900;
       bring_up(others | concerned);
       set_framers(PACE_FULL, 1, 300, 5, 20);
+      set_foreign(10);
+      set_burst_gaps(100);
       set_sinks(SINK_RANDOM, 80);
       env.start_traffic();
       wait_all_confirmed();
 
+      // An ONU flags other ONUs' fragments in the second phase, so that both outcomes occur.
       phase(1'b1);
-      set_policy(others);
+      set_policy(env.onu ? others & ~(1 << int'(ERR_PORT_ID)) : others);
       resume();
       phase(1'b0);
       resume();
@@ -1386,9 +1459,9 @@ package lve_tb_tests_pkg;
 
   // FULL CLASSIFIER
   class lve_test_table_full extends lve_test;
-    localparam int CAPACITY = CLS_WAYS * 2 * LVE_CFG_DEFAULT.cls_rows + LVE_CFG_DEFAULT.stash;
     localparam int READ_STASH = 1 << 18;  // CMD_READ: entry is in the stash
 
+    int              capacity;
     int              port;
     bit              fill_member[int];
     bit              fill_seen[int];
@@ -1402,6 +1475,7 @@ package lve_tb_tests_pkg;
       super.new(env);
       cycles = 4000;
       cycle_limit = 64'd3_000_000;
+      capacity = CLS_WAYS * 2 * env.cls_rows + env.stash;
     endfunction
 
     // Input fragments of the fill port that carry a port ID this test inserted.
@@ -1413,7 +1487,7 @@ package lve_tb_tests_pkg;
         for (int dir = 0; dir < 2; dir++) begin
           if (dir == 0) vif = env.ds_in;
           else vif = env.us_in;
-          if (!env.live || !vif.tvalid[port] || (dir == 0 && !vif.tready[port])) continue;
+          if (!env.live || !vif.tvalid[port] || (dir == env.tx_dir && !vif.tready[port])) continue;
           if (!in_packet[dir] && vif.tkeep[port] != 0 &&
               fill_member.exists(int'(vif.tuser[port][15:0]))) begin
             fill_fragments++;
@@ -1447,12 +1521,12 @@ package lve_tb_tests_pkg;
 
     task fill();
       int result;
-      while (env.shadow[port].size() < CAPACITY && inserts < insert_limit) begin
+      while (env.shadow[port].size() < capacity && inserts < insert_limit) begin
         insert_new(result);
         if (result == lve_reg("RES_FULL") && full_results == 1)
           lve_log::note($sformatf("first full result after %0d entries", env.shadow[port].size()));
       end
-      lve_log::check_value($sformatf("port %0d entries after %0d inserts", port, inserts), CAPACITY,
+      lve_log::check_value($sformatf("port %0d entries after %0d inserts", port, inserts), capacity,
                            env.shadow[port].size());
     endtask
 
@@ -1508,7 +1582,7 @@ package lve_tb_tests_pkg;
       fill();
       repeat (8) insert_new(result, lve_reg("RES_FULL"));
       read_all(stash_ids);
-      lve_log::check_value("entries in the stash of the full classifier", LVE_CFG_DEFAULT.stash,
+      lve_log::check_value("entries in the stash of the full classifier", env.stash,
                            stash_ids.size());
 
       // delete stash and row entries
@@ -1567,6 +1641,7 @@ package lve_tb_tests_pkg;
       int cut_then_other = 0;
       int reopened = 0;
       int broadcast = 0;
+      int other_owner = 0;
       int unknown = 0;
       int flagged = 0;
       int dropped = 0;
@@ -1584,6 +1659,7 @@ package lve_tb_tests_pkg;
         cut_then_other += framer.cut_then_other;
         reopened += framer.reopened;
         broadcast += framer.foreign_broadcast;
+        other_owner += framer.other_owner_bursts;
         unknown += framer.unknown_pids;
         flagged += framer.burst_flagged;
         dropped += framer.burst_dropped;
@@ -1598,8 +1674,14 @@ package lve_tb_tests_pkg;
       lve_log::check(reopened > 0, "clean bursts from the end of a good window inside a bad one",
                      "some", "none");
       lve_log::check(broadcast > 0, "broadcast port IDs in a burst", "some", "none");
-      lve_log::check(flagged > 0 && dropped > 0, "burst errors flagged and dropped", "some of each",
-                     $sformatf("%0d flagged, %0d dropped", flagged, dropped));
+      if (env.onu)
+        lve_log::check(other_owner > 0, "bursts of another ONU on transmit", "some", "none");
+      if (env.framers[1].transmit)
+        lve_log::check(dropped > 0 && flagged == 0, "burst errors on transmit", "all dropped",
+                       $sformatf("%0d flagged, %0d dropped", flagged, dropped));
+      else
+        lve_log::check(flagged > 0 && dropped > 0, "burst errors flagged and dropped",
+                       "some of each", $sformatf("%0d flagged, %0d dropped", flagged, dropped));
       lve_log::note($sformatf("bursts: %0d clean, %0d none open, %0d early, %0d late, %0d truncated, %0d foreign, %0d overlapping, %0d past the frame",
                               kinds[0], kinds[1], kinds[2], kinds[3], kinds[4], kinds[5], kinds[6],
                               kinds[7]));
@@ -1614,6 +1696,8 @@ package lve_tb_tests_pkg;
       bring_up(drop_first ? policy | burst_bit : policy);
       set_framers(PACE_FULL, 1, 300, 5, 20);
       for (int port = 0; port < env.ports; port++) env.framers[2*port+1].burst_fault_percent = 60;
+      set_foreign(10);
+      set_burst_gaps(150);
       set_sinks(SINK_RANDOM, 85);
       env.start_traffic();
       wait_cycles(cycles / 2);
@@ -1703,6 +1787,37 @@ package lve_tb_tests_pkg;
       end
     endtask
 
+    // Without a backdoor every flip comes through ECC_INJECT. An even round loads the idle
+    // slots of ONU 0 and of the broadcast context with one flip each and switches to them, so
+    // that traffic and the scrubber read corrected keys. An odd round loads the idle slot of
+    // ONU 0 with two flips in one half, which the scrubber poisons, then loads it clean.
+    task injected_round(int port, int number);
+      int h = (port + number) % 2;
+      int contexts[2] = '{0, BCAST_CONTEXT};
+      longint unsigned frame = env.next_switch_frame(port, 2);
+      int result, first, second;
+      if (number % 2 == 0) begin
+        foreach (contexts[index]) begin
+          int slot = 1 - ds_slot(port, contexts[index]);
+          inject_load(port, contexts[index], slot, position_in(index == 0 ? h : 1 - h), 0, 1'b1,
+                      1'b0, result, lve_reg("RES_OK"));
+          env.command(lve_reg("OP_ANNOUNCE"), port, 0,
+                      lve_reg_entry(0, contexts[index] == BCAST_CONTEXT, 0, slot), '0, frame,
+                      result, lve_reg("RES_OK"));
+        end
+        wait_confirmed(port, 0, frame + env.grace + 1);
+        wait_confirmed(port, 1, frame + env.grace + 1);
+      end else begin
+        int slot = 1 - ds_slot(port, 0);
+        pair_in(h, first, second);
+        inject_load(port, 0, slot, first, second, 1'b1, 1'b1, result, lve_reg("RES_OK"));
+        env.ecc_settle(64'(1) << port);
+        expect_poisoned(port, row_of(0, slot), lve_coverage::CASE_POISONED_IDLE);
+        env.command(lve_reg("OP_KEY_LOAD"), port, 0, lve_reg_entry(0, 0, 0, slot), random_key(),
+                    0, result, lve_reg("RES_OK"));
+      end
+    endtask
+
     // Slots that the round left with two flips in a half are poisoned at the settle point.
     function void check_poisoned(int port, int number, int onus[$]);
       int bcast_idle = 1 - ds_slot(port, BCAST_CONTEXT);
@@ -1732,6 +1847,7 @@ package lve_tb_tests_pkg;
       env.ecc_control(1'b1, $urandom_range(24, 4));
       set_framers(PACE_FULL, 1, 300, 5, 20);
       for (int pd = 0; pd < 2 * env.ports; pd += 2) env.framers[pd].bcast_percent = 10;
+      set_foreign(5);
       set_sinks(SINK_RANDOM, 80);
       for (int port = 0; port < env.ports; port++) begin
         for (int onu = 0; onu < env.onus_used; onu++) onus[port].push_back(onu);
@@ -1748,10 +1864,13 @@ package lve_tb_tests_pkg;
           resume();
         end
         dropped.push_back((env.policy & key_bit) != 0);
-        for (int port = 0; port < env.ports; port++) round(port, number, onus[port]);
+        for (int port = 0; port < env.ports; port++)
+          if (env.backdoor) round(port, number, onus[port]);
+          else injected_round(port, number);
         wait_cycles(cycles / 2);
         env.ecc_settle();
-        for (int port = 0; port < env.ports; port++) check_poisoned(port, number, onus[port]);
+        if (env.backdoor)
+          for (int port = 0; port < env.ports; port++) check_poisoned(port, number, onus[port]);
 
         // the interrupt bits must come back with the next round's events
         env.apb.write(reg_addr("IRQ_STATUS"), lve_reg("IRQ_ECC_CORRECTED") |
@@ -1762,7 +1881,7 @@ package lve_tb_tests_pkg;
       finish();
 
       // the poisoned active slots meet both settings of the key class
-      foreach (key_errors[number]) begin
+      if (env.backdoor) foreach (key_errors[number]) begin
         string setting = dropped[number] ? "dropped" : "flagged";
         lve_log::check(key_errors[number] > 0,
                        $sformatf("US key errors in round %0d, %s", number, setting), "some",
@@ -2331,6 +2450,61 @@ package lve_tb_tests_pkg;
     endtask
   endclass
 
+  // BROADCAST REKEYS IN A ROW
+  class lve_test_bcast_rekeys extends lve_test;
+    int rekeys = 3;
+
+    function new(lve_env env);
+      super.new(env);
+      cycles = 2000;
+    endfunction
+
+    // Each rekey loads the broadcast slot that DS does not use and switches to it. The next one
+    // loads the slot just retired once the receive grace window has closed, so every result is
+    // ok. Broadcast traffic runs on DS only, so the US half of each switch is taken by US frame
+    // marks when the next command is judged.
+    task rekey(int port, int number);
+      int slot = 1 - ds_slot(port, BCAST_CONTEXT);
+      int entry = lve_reg_entry(0, 1, 0, slot);
+      longint unsigned frame = env.next_switch_frame(port, 2);
+      longint unsigned earlier = key_uses[port][BCAST_CONTEXT][slot];
+      int result;
+      lock();
+      env.command(lve_reg("OP_KEY_LOAD"), port, 0, entry, random_key(), 0, result,
+                  lve_reg("RES_OK"));
+      lve_log::check_value($sformatf("port %0d broadcast rekey %0d load", port, number),
+                           lve_reg("RES_OK"), result);
+      env.command(lve_reg("OP_ANNOUNCE"), port, 0, entry, '0, frame, result, lve_reg("RES_OK"));
+      lve_log::check_value($sformatf("port %0d broadcast rekey %0d announce", port, number),
+                           lve_reg("RES_OK"), result);
+      unlock();
+      wait_confirmed(port, 0, frame + 1);
+      expect_use(port, BCAST_CONTEXT, slot, earlier, 20,
+                 $sformatf("after broadcast rekey %0d", number));
+      wait_confirmed(port, 0, frame + env.grace + 1);
+      wait_confirmed(port, 1, frame + env.grace + 1);
+    endtask
+
+    virtual task body();
+      env.frame_cycles = 700;
+      bring_up($urandom_range(255));
+      set_framers(PACE_FULL, 1, 200, 5, 20);
+      for (int pd = 0; pd < 2 * env.ports; pd += 2) env.framers[pd].bcast_percent = 25;
+      set_foreign(5);
+      set_burst_gaps(100);
+      set_sinks(SINK_RANDOM, 85);
+      fork
+        watch_keys();
+      join_none
+      env.start_traffic();
+      wait_all_confirmed();
+      for (int number = 1; number <= rekeys; number++)
+        for (int port = 0; port < env.ports; port++) rekey(port, number);
+      wait_cycles(cycles);
+      finish();
+    endtask
+  endclass
+
   function automatic lve_test lve_test_factory(string name, lve_env env);
     lve_test_smoke        smoke;
     lve_test_random       random;
@@ -2354,6 +2528,7 @@ package lve_tb_tests_pkg;
     lve_test_ecc_repair   ecc_repair;
     lve_test_ecc_idle_load ecc_idle_load;
     lve_test_ecc_scrub_rate ecc_scrub_rate;
+    lve_test_bcast_rekeys bcast_rekeys;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -2442,6 +2617,10 @@ package lve_tb_tests_pkg;
       "ecc_scrub_rate": begin
         ecc_scrub_rate = new(env);
         return ecc_scrub_rate;
+      end
+      "bcast_rekeys": begin
+        bcast_rekeys = new(env);
+        return bcast_rekeys;
       end
       default: return null;
     endcase

@@ -6,12 +6,15 @@ module lve_tb_top;
 
 `ifdef LVE_CFG_SMOKE
   localparam lve_cfg_t CFG = LVE_CFG_SMOKE;
+`elsif LVE_CFG_ONU
+  localparam lve_cfg_t CFG = LVE_CFG_ONU;
 `elsif LVE_CFG_LAYOUT
   localparam lve_cfg_t CFG = LVE_CFG_LAYOUT;
 `else
   localparam lve_cfg_t CFG = LVE_CFG_DEFAULT;
 `endif
   localparam int unsigned P = CFG.ports;
+  localparam int unsigned RX_DIR = CFG.role == ROLE_ONU ? 0 : 1;
   localparam int unsigned HALF_PERIOD = 938;  // 533 MHz
 
   logic clk;
@@ -35,6 +38,8 @@ module lve_tb_top;
   // DEVICE UNDER TEST
 `ifdef LVE_NETLIST
   lve_top_layout dut (
+`elsif LVE_CFG_ONU
+  lve_top_onu dut (
 `else
   lve_top #(
     .CFG(CFG)
@@ -55,11 +60,13 @@ module lve_tb_top;
     .m_ds_tlast_o (ds_out.tlast[P-1:0]),
     .m_ds_tuser_o (ds_out.tuser[P-1:0]),
     .s_us_tvalid_i(us_in.tvalid[P-1:0]),
+    .s_us_tready_o(us_in.tready[P-1:0]),
     .s_us_tdata_i (us_in.tdata[P-1:0]),
     .s_us_tkeep_i (us_in.tkeep[P-1:0]),
     .s_us_tlast_i (us_in.tlast[P-1:0]),
     .s_us_tuser_i (us_in.tuser[P-1:0]),
     .m_us_tvalid_o(us_out.tvalid[P-1:0]),
+    .m_us_tready_i(us_out.tready[P-1:0]),
     .m_us_tdata_o (us_out.tdata[P-1:0]),
     .m_us_tkeep_o (us_out.tkeep[P-1:0]),
     .m_us_tlast_o (us_out.tlast[P-1:0]),
@@ -80,6 +87,7 @@ module lve_tb_top;
   // Absent ports stay quiet.
   if (P < MAX_PORTS) begin : g_unused
     assign ds_in.tready[MAX_PORTS-1:P]   = '0;
+    assign us_in.tready[MAX_PORTS-1:P]   = '0;
     assign ds_out.tvalid[MAX_PORTS-1:P]  = '0;
     assign ds_out.tdata[MAX_PORTS-1:P]   = '0;
     assign ds_out.tkeep[MAX_PORTS-1:P]   = '0;
@@ -92,10 +100,23 @@ module lve_tb_top;
     assign us_out.tuser[MAX_PORTS-1:P]   = '0;
   end
 
+  // RECEIVE OUTPUT TREADY
+  // The engine ignores the receive output's TREADY, and the harness must tie it high.
+  if (RX_DIR == 0) begin : g_rx_ds
+    assert property (@(posedge clk) ds_out.tready[P-1:0] == '1)
+    else lve_log::fail("DS output TREADY of the receive direction", "1", "0");
+  end else begin : g_rx_us
+    assert property (@(posedge clk) us_out.tready[P-1:0] == '1)
+    else lve_log::fail("US output TREADY of the receive direction", "1", "0");
+  end
+
   // KEY STORE BACKDOOR
   // A request from the testbench inverts the masked stored positions of one row at the falling
-  // edge, between two RAM accesses. The netlist has no hierarchy to reach into.
-`ifndef LVE_NETLIST
+  // edge, between two RAM accesses. The netlist has no hierarchy to reach into, and the ONU
+  // build's key rows are reached through ECC_INJECT only.
+`ifdef LVE_NETLIST
+`elsif LVE_CFG_ONU
+`else
 `define LVE_TB_KEY_STORE dut.g_port[port].u_port_ctrl.u_key_store
 `define LVE_TB_KEY_ROW `LVE_TB_KEY_STORE.u_key_ram.g_macros.g_rows[0].g_columns[0].g_256x128.u_macro.mem
 `define LVE_TB_CHECK_ROW `LVE_TB_KEY_STORE.u_check_ram.g_flops.mem_q
@@ -142,9 +163,18 @@ module lve_tb_top;
       ds_in.tvalid[port] = 1'b0;
       us_in.tvalid[port] = 1'b0;
       ds_out.tready[port] = 1'b1;
+      us_out.tready[port] = 1'b1;
     end
 
-    env = new(ctl, apb, ds_in, ds_out, us_in, us_out, P, CFG.pipelines, CFG.latency);
+    env = new(ctl, apb, ds_in, ds_out, us_in, us_out, P, CFG.pipelines, CFG.latency,
+              CFG.role == ROLE_ONU);
+    env.cls_rows = CFG.cls_rows;
+    env.stash = CFG.stash;
+`ifdef LVE_NETLIST
+    env.backdoor = 1'b0;
+`elsif LVE_CFG_ONU
+    env.backdoor = 1'b0;
+`endif
     test = lve_test_factory(name, env);
     if (test == null) $fatal(1, "unknown test %s", name);
     if ($value$plusargs("CYCLES=%d", cycles)) test.cycles = cycles;
@@ -156,7 +186,8 @@ module lve_tb_top;
       watchdog(env, test);
     join_none
 
-    $display("seed=%0d test %s on %0d ports, %0d pipelines", seed, name, P, CFG.pipelines);
+    $display("seed=%0d test %s on %0d ports, %0d pipelines, role %s", seed, name, P,
+             CFG.pipelines, CFG.role == ROLE_ONU ? "ONU" : "OLT");
     test.body();
 
     $display("%0d passed, %0d failed", lve_log::checks - lve_log::errors, lve_log::errors);

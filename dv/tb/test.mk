@@ -40,13 +40,19 @@ TB_SEEDS_ecc_zeroize := 1
 TB_SEEDS_ecc_repair := 1
 TB_SEEDS_ecc_idle_load := 1
 TB_SEEDS_ecc_scrub_rate := 1
+TB_SEEDS_bcast_rekeys := 1 2
+
+# The ONU build runs the tests whose rules apply to it, at the same seeds.
+TB_ONU_TESTS := smoke random latency backpressure errors reset load recovery contract lost_mark \
+	us_drop bursts ecc_flips bcast_rekeys
 
 .PHONY: test-model test-top test-top-smoke test-top-random test-top-layout test-top-latency \
 	test-top-backpressure test-top-errors test-top-reset test-top-load test-top-hold_short \
 	test-top-commands test-top-throughput test-top-contract test-top-lost_mark test-top-us_drop \
 	test-top-table_full test-top-bursts test-top-ecc_flips test-top-ecc_poison \
 	test-top-ecc_zeroize test-top-ecc_repair test-top-ecc_idle_load test-top-ecc_scrub_rate load \
-	recovery ecc_long
+	recovery ecc_long test-top-bcast_rekeys test-top-onu $(addprefix test-onu-,$(TB_ONU_TESTS)) \
+	load-onu recovery-onu
 
 # MODEL
 $(TB_MODEL): $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
@@ -119,14 +125,16 @@ top_smoke_errors_SIM_ONLY := yes
 # the port and pipeline arbitration, at a fraction of the default build's
 # compile time. CI runs the top-level tests in both, each at the first of its
 # seeds, and merges their coverage. A test joins a build by its name in
-# TB_COVERAGE_smoke or TB_COVERAGE_layout.
+# TB_COVERAGE_smoke, TB_COVERAGE_layout or TB_COVERAGE_onu. The ONU build is as
+# small as the smoke build and holds a transmit direction with bursts.
 TB_COVERAGE_DIR := $(BUILD)/coverage/top
 TB_COVERAGE_PLUSARGS := +CYCLES=20000
 TB_COVERAGE_smoke := smoke random errors reset backpressure latency load contract lost_mark recovery \
-	us_drop table_full bursts ecc_flips ecc_poison
+	us_drop table_full bursts ecc_flips ecc_poison bcast_rekeys
 TB_COVERAGE_layout := random latency backpressure errors reset load hold_short commands throughput \
 	contract lost_mark recovery us_drop bursts ecc_flips ecc_poison ecc_zeroize ecc_repair \
-	ecc_idle_load ecc_scrub_rate
+	ecc_idle_load ecc_scrub_rate bcast_rekeys
+TB_COVERAGE_onu := $(TB_ONU_TESTS)
 
 $(TB_BUILD)/coverage-%/Vtb: $(TB_SOURCES) $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
 	$(call TB_VERILATE,$*,--coverage-line --coverage-user)
@@ -146,7 +154,7 @@ $(TB_COVERAGE_DIR)/$(1)-$(2)-$(3).result: $(TB_BUILD)/coverage-$(1)/Vtb FORCE
 
 TB_COVERAGE_RESULTS += $(TB_COVERAGE_DIR)/$(1)-$(2)-$(3).result
 endef
-$(foreach config,smoke layout,$(foreach test,$(TB_COVERAGE_$(config)), \
+$(foreach config,smoke layout onu,$(foreach test,$(TB_COVERAGE_$(config)), \
 	$(eval $(call TB_COVERAGE_RUN,$(config),$(test),$(firstword $(TB_SEEDS_$(test)))))))
 
 # RUNS
@@ -243,6 +251,27 @@ test-top-ecc_idle_load: $(call TB_DEPS,default)
 test-top-ecc_scrub_rate: $(call TB_DEPS,default)
 	$(call TB_RUN,default,ecc_scrub_rate,$(TB_SEEDS_ecc_scrub_rate))
 
+test-top-bcast_rekeys: $(call TB_DEPS,default)
+	$(call TB_RUN,default,bcast_rekeys,$(TB_SEEDS_bcast_rekeys))
+
+# ONU BUILD
+# test-onu-NAME runs one test on the ONU build. The load run is short here,
+# as on the OLT, and reset needs the random start state, as on the OLT.
+TB_ONU_PLUSARGS_load := +CYCLES=20000
+
+define TB_ONU_TARGET
+test-onu-$(1): $$(call TB_DEPS,onu)
+	$$(call TB_RUN,onu,$(1),$$(TB_SEEDS_$(1)),$$(TB_ONU_PLUSARGS_$(1)))
+endef
+$(foreach test,$(filter-out reset,$(TB_ONU_TESTS)),$(eval $(call TB_ONU_TARGET,$(test))))
+
+test-onu-reset: $(call TB_DEPS,onu)
+	@if [ "$(TB_TOOL)" != verilator ] && [ -z "$(SIM_RANDOM_INIT)" ]; then \
+	  echo "test-onu-reset: SIM_RANDOM_INIT is not set, no random start state"; exit 1; fi
+	$(call TB_RUN,onu,reset,$(TB_SEEDS_reset),$(if $(filter verilator,$(TB_TOOL)),,$(SIM_RANDOM_INIT)))
+
+test-top-onu: $(addprefix test-onu-,$(TB_ONU_TESTS))
+
 # Result files that a full test-top run must leave, so that a run that never
 # started is counted as a failure and not passed over.
 TB_RESULT = $(foreach seed,$(3),$(TB_BUILD)/results/$(1)-$(2)-sim-$(seed).result)
@@ -268,20 +297,24 @@ TB_EXPECTED_RESULTS := $(TB_BUILD)/results/model-check.result \
 	$(call TB_RESULT,default,ecc_zeroize,$(TB_SEEDS_ecc_zeroize)) \
 	$(call TB_RESULT,default,ecc_repair,$(TB_SEEDS_ecc_repair)) \
 	$(call TB_RESULT,default,ecc_idle_load,$(TB_SEEDS_ecc_idle_load)) \
-	$(call TB_RESULT,default,ecc_scrub_rate,$(TB_SEEDS_ecc_scrub_rate))
+	$(call TB_RESULT,default,ecc_scrub_rate,$(TB_SEEDS_ecc_scrub_rate)) \
+	$(call TB_RESULT,default,bcast_rekeys,$(TB_SEEDS_bcast_rekeys)) \
+	$(foreach test,$(TB_ONU_TESTS),$(call TB_RESULT,onu,$(test),$(TB_SEEDS_$(test))))
 
 test-top: test-model test-top-smoke test-top-random test-top-layout test-top-latency \
 	test-top-backpressure test-top-errors test-top-reset test-top-load test-top-hold_short \
 	test-top-commands test-top-throughput test-top-contract test-top-lost_mark test-top-us_drop \
 	test-top-table_full test-top-bursts test-top-ecc_flips test-top-ecc_poison \
-	test-top-ecc_zeroize test-top-ecc_repair test-top-ecc_idle_load test-top-ecc_scrub_rate
+	test-top-ecc_zeroize test-top-ecc_repair test-top-ecc_idle_load test-top-ecc_scrub_rate \
+	test-top-bcast_rekeys test-top-onu
 
 # LONG RUNS, OUTSIDE CI
 # All run in Verilator unless TB_TOOL is given (TB_TOOL=sim for the
 # simulator). ecc_long runs twelve rounds of key store flips at two more seeds.
+# load-onu and recovery-onu are the same runs on the ONU build.
 TB_LONG_TOOL := $(if $(filter command line environment,$(origin TB_TOOL)),$(TB_TOOL),verilator)
 
-recovery load ecc_long: TB_TOOL = $(TB_LONG_TOOL)
+recovery load ecc_long load-onu recovery-onu: TB_TOOL = $(TB_LONG_TOOL)
 
 load: $(call TB_DEPS,default,$(TB_LONG_TOOL))
 	$(call TB_RUN,default,load,$(TB_SEEDS_load_long),+CYCLES=1000000)
@@ -291,3 +324,9 @@ recovery: $(call TB_DEPS,default,$(TB_LONG_TOOL))
 
 ecc_long: $(call TB_DEPS,default,$(TB_LONG_TOOL))
 	$(call TB_RUN,default,ecc_flips,$(TB_SEEDS_ecc_flips_long),+ROUNDS=12)
+
+load-onu: $(call TB_DEPS,onu,$(TB_LONG_TOOL))
+	$(call TB_RUN,onu,load,$(TB_SEEDS_load_long),+CYCLES=1000000)
+
+recovery-onu: $(call TB_DEPS,onu,$(TB_LONG_TOOL))
+	$(call TB_RUN,onu,recovery,$(TB_SEEDS_recovery),+FAULTS=10000)
