@@ -12,7 +12,7 @@ Reference model and scoreboard
 ------------------------------
 
 The model is called once for every input beat the testbench sees accepted
-(US ahead of DS in the same cycle, the order of the port merge) and for every
+(receive ahead of transmit in the same cycle, the order of the port merge) and for every
 command before its CMD write. It returns the expected output beat and flags
 that say whether the fragment starts, ends, is dropped, cut or encrypted, and
 under which class.
@@ -20,12 +20,14 @@ under which class.
 On every beat the scoreboard checks:
 
 * TDATA, TKEEP, TLAST and TUSER of each output beat against the model;
-* the output cycle, which is ``t + 48`` on US and, on DS, the cycle given by a
-  model of the delay line, read stage and output register stepped on the
-  sampled TREADY;
-* that a DS beat held by the sink stays stable, and that no output beat
+* the output cycle, which is ``t + 48`` on the receive direction and, on the
+  transmit direction, the cycle given by a model of the delay line, read
+  stage and output register stepped on the sampled TREADY;
+* that a transmit beat held by the sink stays stable, and that no output beat
   appears that the model does not expect;
-* that the outputs and PREADY stay low in reset and for the two cycles after.
+* that the outputs, every input TREADY and PREADY stay low in reset and for
+  the two cycles after, and that a receive input's TREADY is high from then
+  on.
 
 At the end of each test every queue must be empty, and the scoreboard reads
 both counters of every class and port-direction, IRQ_STATUS and the model's
@@ -41,15 +43,41 @@ The four rules are checked in every test:
    value, so a block whose fragment ends after eight bytes still matches.
    The load test checks that the number of blocks kept equals the number the
    model encrypted.
-#. A fragment provisioned as encrypted never leaves DS in clear or under a
-   retired key. Its key_index must be 1 or 2, its payload must differ from
-   the input, and the model counts any use of a retired key as a violation.
+#. A fragment provisioned as encrypted never leaves a transmit output in
+   clear or under a retired key. The scoreboard checks it on DS in the OLT
+   builds and on US in the ONU build. Its key_index must be 1 or 2, its
+   payload must differ from the input, and the model counts any use of a
+   retired key as a violation. An encrypted DS fragment of the ONU leaves
+   decrypted, which the model predicts like any other beat.
 #. Every input byte is sent once and in order or counted once, so the byte
    counters of a port-direction add up to its input bytes.
 #. Every port recovers by the next frame start. After each injected fault
    the scoreboard probes the next fragment of that port-direction that the
    model passes clean and requires it to leave clean and correct, which is
    stronger than recovery at the next frame start.
+
+Roles in the testbench
+----------------------
+
+The testbench takes the build's role from ``CFG.role`` and splits every
+direction into its role and its line. The role decides the pacing and the
+checks. A transmit input waits for TREADY, and its output is pulled by a
+sink that may hold it. A receive input is paced by the line and never looks
+at TREADY. The line decides the framing. Both lines carry a frame mark in
+every frame, and US carries burst marks and the burst checks in both roles.
+``lve_tb_top`` ties the receive output's TREADY high and asserts that it stays
+high. The model is told the role with ``lve_model_set_role`` right after
+``lve_model_init``, and it can hold two engines at once
+(``lve_model_select``), which the link test uses.
+
+In the ONU build the US framer sends bursts of owner 0 with up to four
+fragments each, several bursts per frame, and idle gaps before bursts in most
+tests. The DS framer is line-paced with frame marks only. In most tests 5 to
+10 % of its fragments carry port IDs that the classifier does not hold, as
+other ONUs' fragments do. A fault waiting for a fragment always goes to one
+of the ONU's own port IDs. Every test sets the port-ID bit of RX_POLICY and
+leaves that class out of IRQ_ENABLE, as ONU software would, and the second
+phase of ``us_drop`` flags them instead.
 
 Top-level tests
 ---------------
@@ -125,7 +153,54 @@ ecc_scrub_rate    line rate on every port-direction, each port's scrub pass    l
 
 ``make load`` and ``make recovery`` run the load and recovery tests at length
 outside CI, in Verilator on the default build, or in the simulator with
-``TB_TOOL=sim``.
+``TB_TOOL=sim``. ``make load-onu`` and ``make recovery-onu`` run them on the
+ONU build.
+
+``bcast_rekeys`` runs on the default and ONU builds. Each rekey loads the
+broadcast slot that DS does not use, announces a switch two frames ahead and
+waits for clean broadcast traffic under the new key, three times in a row,
+with every result checked against the model. The next rekey loads the
+retired slot once the receive grace window has closed. The US half of each
+switch can only be taken by US frame marks, because broadcast traffic runs
+on DS only.
+
+ONU build tests
+---------------
+
+The ONU build (``dv/tb/tb_onu.f``, DUT ``lve_top_onu``) runs the tests of
+``TB_ONU_TESTS`` with ``make test-onu-NAME`` or ``make test-top-onu`` in the
+simulator, and in Verilator as the coverage build ``onu``. The tests are the
+OLT ones, parameterised by role. ``smoke``, ``random``, ``recovery``,
+``contract``, ``lost_mark`` and ``us_drop`` run as on the OLT with the
+directions swapped (receive is DS).
+
+============  ==========================================================================
+test          on the ONU build
+============  ==========================================================================
+latency       every beat at exactly 48 cycles in both directions, no held beat, US
+              bursts after idle gaps of up to 200 cycles
+backpressure  long and short holds of the US output inside bursts
+errors        every fault kind, with the key index faults on DS; refused commands
+              around a switch and its grace window, and bad argument for ONUs 1, 2,
+              100 and 127; restart, zeroize, APB errors and the interrupt
+reset         reset in mid-traffic; a DS beat in the first cycle is ignored and one in
+              the sixth is counted under init; the US beat is held off by TREADY,
+              and an access follows in the first cycle after reset
+load          both directions at line rate on 16-byte fragments; US bursts separated
+              by up to 24 idle line words, and in 10 % of them a stretch of 16 to 64
+              one-beat bursts at a packet every two cycles; no DS contract error, no
+              deadline miss, every block recorded for rule 1
+bursts        every burst fault kind on US, all dropped; every second foreign burst
+              is owned by another ONU (1 to 127), and the others carry a broadcast
+              or unknown port ID
+ecc_flips     injected single flips in the idle slots of ONU 0 and of the broadcast
+              context, followed by a switch to them, and an injected double flip in
+              an idle slot, which the scrubber poisons
+bcast_rekeys  three broadcast rekeys in a row, as on the OLT
+============  ==========================================================================
+
+The ONU build's key rows have no testbench backdoor, so its key store faults
+come through ECC_INJECT, and no ONU test poisons an active slot.
 
 ``table_full`` inserts random port IDs on one port until all 2,056 entries are
 taken, which needs 3,000 to 4,000 inserts, and then reads back every entry.
@@ -338,7 +413,7 @@ Coverage
 --------
 
 ``make coverage`` merges the line and branch coverage of the unit tests and of
-the top-level runs in the smoke and layout coverage builds, and requires 90 %
+the top-level runs in the smoke, layout and ONU coverage builds, and requires 90 %
 of the RTL lines and branches. It then merges the cover points of the
 testbench and fails if any bin that is not marked unreachable was missed in
 every run, naming each missed bin.
@@ -357,23 +432,26 @@ the ports and from the model's answers, never from RTL signals.
 ============  ===============================================  =======================================  =========================
 covergroup    sample                                           bins                                     reached by
 ============  ===============================================  =======================================  =========================
-outcome_cg    outcome and class of every fragment, per         DS passed, dropped in classes 1 to 3     smoke (passed, frame),
-              direction, at its last input beat (on the        and 5 to 7, cut for length. US passed,   errors, reset (init),
+outcome_cg    outcome and class of every fragment, per         transmit passed, dropped in classes 1    smoke (passed, frame),
+              role, at its last input beat (on the             to 7, cut for length. Receive passed,    errors, reset (init),
               contract port, from the observed output)         flagged and dropped in classes 1 to 7,   contract, lost_mark,
                                                                cut for length and contract, dropped     recovery (US flagged
                                                                for contract and init                    descriptor and port ID),
                                                                                                         us_drop (US dropped
                                                                                                         header, key and reuse),
-                                                                                                        bursts (US burst)
+                                                                                                        bursts (burst; the
+                                                                                                        transmit burst drop on
+                                                                                                        the ONU only)
 length_cg     descriptor length of every input fragment,       1-8, 9-16, 17-64, 65-1024 and over       random (over 1,024),
               crossed with the direction                       1,024 bytes                              all others
-key_index_cg  key_index on the last beat of every output       DS 0, 1, 2 and US 0 to 3                 random (slot B), errors
+key_index_cg  key_index on the last beat of every output       transmit 0 to 2, receive 0 to 3          random (slot B), errors
               fragment                                                                                  (US 3, flagged)
 switch_cg     a taken bit that rises in the model across one   DS and US, unicast and broadcast         random
               fragment or command, crossed with the kind
 result_cg     CMD_STATUS result of every command               every code but 7                         errors, smoke (ok),
                                                                                                         table_full (full)
-hold_cg       cycles a DS output beat waited with TREADY low   0, 1-7, 8-63, 64 and more                backpressure
+hold_cg       cycles a transmit output beat waited with        0, 1-7, 8-63, 64 and more                backpressure
+              TREADY low
 mark_cg       frame mark kind from the model's confirmed       confirmed, unconfirmed, skip-candidate   errors, lost_mark
               count, crossed with the direction                confirmed
 ecc_event_cg  ECC_LAST whenever a read shows a new value       corrected and uncorrectable by fragment  ecc_flips, ecc_poison,
@@ -393,6 +471,17 @@ ecc_case_cg   the cases of the key store tests, as each one    injection above 1
                                                                target, an announcement refused as
                                                                empty, a load behind the corrected read
                                                                of its row
+framing_cg    outcome of every fragment by role and line       passed, burst error, other error, for    every build; burst errors
+                                                               transmit and receive on DS and US        on a transmit line on the
+                                                                                                        ONU only
+tx_burst_cg   the transmit-with-bursts cases of the ONU        a beat held inside a burst, a burst      ONU latency, backpressure,
+                                                               after 64 idle cycles, a second burst     bursts, load
+                                                               in a frame, another owner's burst, a
+                                                               broadcast port ID in a burst, a burst
+                                                               mark two cycles after a one-beat
+                                                               fragment
+rx_frames_cg  another ONU's port ID at a receive direction     flagged, dropped                         ONU random, us_drop
+              without bursts
 ============  ===============================================  =======================================  =========================
 
 The following bins are ``ignore_bins``, because the design cannot reach them
@@ -401,12 +490,13 @@ at the top level.
 ======================================  ===================================================================
 bin                                     reason
 ======================================  ===================================================================
-ds_flagged                              DS drops every fragment with a class
-ds_dropped_burst                        burst checks are US only
-ds_contract_init                        DS has TREADY, and its input is closed until the engine is ready
-ds_deadline, us_deadline                every block meets its deadline while the rate contract holds. The
+tx_flagged                              transmit drops every fragment with a class
+tx_contract_init                        transmit has credits, and its input is closed until the engine is
+                                        ready
+tx_deadline, rx_deadline                every block meets its deadline while the rate contract holds. The
                                         combine unit test reaches a miss in each direction
-ds_reserved                             DS never uses key_index 3
+tx_reserved                             transmit never uses key_index 3
+frames_burst_error                      a line without bursts has no burst error
 zeroizing                               zeroize holds the command until its sweep ends, and commands run
                                         one at a time
 repair_corrected                        a repair counts its own read only when that read is uncorrectable
