@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before design work by readers who had only the
 requirements and the plan. They worked concrete cases through it and
 reported faults that they could show. A second reading of the plan added
-rows S1 to S4, and the review of the key store protection plan rows K1 to
-K9. Every row below is fixed in the specification
+rows S1 to S4, the review of the key store protection plan rows K1 to
+K9, and the review of the ONU build plan rows O1 to O8. Every row below is fixed in the specification
 (doc/interface.rst) and the design, and names the test or run that covers it.
 The covering tests are make targets, or a case inside one.
 
@@ -217,3 +217,92 @@ The covering tests are make targets, or a case inside one.
      - ``test-top-ecc_flips`` (counts against the model's bounds at settle
        points); the final checks of every top-level test (no ambiguous
        command)
+   * - O1
+     - In the ONU build the builder alternates burst marks and one-beat
+       fragments on US at one packet every two cycles. With US ranked first
+       in the merge, the DS receive lane gets no slot, its op queue fills
+       after two line-paced fragments, and the next DS fragment is lost as a
+       contract error. Burst marks also took no op-queue credit.
+     - data loss
+     - The merge and the keystream scheduler rank receive first in both
+       roles, and every packet start on the transmit lane takes an op-queue
+       credit, marks included. The merge wait, op-queue depths and block-0
+       slack were recomputed for the ONU build.
+     - ``make load-onu`` and ``test-onu-load`` (stretches of alternating burst
+       marks and one-beat fragments, no receive contract error, no deadline
+       miss); ``test-port_ctrl`` (receive-first merge with the transmit lane
+       offering an op every cycle); ``test-intake`` (marks every two cycles
+       with no lost op)
+   * - O2
+     - In the ONU build an encrypted DS fragment correctly leaves decrypted,
+       so a check bound to DS fires on correct RTL, while nothing checks the
+       ONU's US output, the one that must never carry clear text.
+     - security
+     - The rule reads "never leaves a transmit output in clear or under a
+       retired key". The scoreboard check and the fail-closed proof apply to
+       the transmit direction of every build.
+     - ``make formal`` (job ``combine_onu``); the scoreboard's rule 2 on the
+       transmit output in every test of ``test-top-onu``
+   * - O3
+     - The rule "a command naming an ONU other than 0 is a bad argument" also
+       covered the broadcast context, so the ONU build could neither load
+       nor switch a broadcast key.
+     - interface
+     - The broadcast context keeps its own address, the broadcast bit. Only
+       unicast ONUs other than 0 are bad arguments.
+     - ``test-onu-errors`` (bad argument for ONUs 1, 2, 100 and 127);
+       ``test-port_ctrl`` bad argument cases; broadcast loads and switches in
+       ``test-onu-bcast_rekeys`` and ``test-link``
+   * - O4
+     - Broadcast is DS only. A US half of a broadcast switch that is never
+       taken would refuse every later announcement and reload, so broadcast
+       keys could be rotated once only.
+     - hang
+     - None new in the logic. The existing rule takes a switch in a direction
+       when its confirmed frame count reaches F, before a command is judged,
+       so US frame marks, which the framer sends every frame, take the US
+       half.
+     - ``test-top-bcast_rekeys`` (default build), ``test-onu-bcast_rekeys``,
+       ``test-link`` (three broadcast rekeys in a row each); ``test-port_ctrl``
+       rekey cases in both roles
+   * - O5
+     - A framer restart correctly drops fragments, so "every payload comes
+       back" fails on correct RTL. Burst marks of owner 0 make every US
+       fragment a burst error at the OLT. A direction bit stuck at 0 in the
+       shared RTL gives both ends the same keystream, so payloads return
+       while DS and US reuse counter blocks under one key.
+     - test design
+     - The pass rule is "back unchanged, or counted in exactly one drop
+       counter of one engine as the model predicts". The line model maps
+       owner 0 to the ONU's index at the OLT and checks that no keystream
+       block repeats on the line under one key.
+     - ``test-link``; ``test-link-dirbug`` (the deliberate direction-bit bug on a
+       copy of the RTL, caught by the keystream check)
+   * - O6
+     - Each end's confirmed counts lag the other's by the link delay, so an
+       announcement one frame ahead can be accepted at one end and refused
+       at the other.
+     - minor
+     - The link test announces with F four frames ahead of the newer count and
+       checks both result codes.
+     - ``test-link``
+   * - O7
+     - The ONU's DS input carries every ONU's fragments, so each one not in
+       its classifier raises the port-ID count and interrupt in normal
+       traffic.
+     - minor
+     - This is the ONU's normal filtering. The specification says so, and the
+       tests set the port-ID policy and leave its interrupt off as ONU
+       software would.
+     - ``test-top-onu`` (other ONUs' port IDs on DS in most tests, cover group
+       ``rx_frames_cg``); ``test-onu-us_drop`` (flagged); ``test-link`` (port-ID
+       drops at the ONU)
+   * - O8
+     - "Upstream is never stalled" and "downstream may backpressure" read
+       wrongly for the ONU, and the OLT harness must now tie the new
+       m_us_tready_i high.
+     - minor
+     - The specification states both rules by role. The testbench and the top
+       level assert that a receive output's TREADY input is high, and that a
+       receive input's TREADY is high out of reset.
+     - every top-level test (``lve_tb_top`` assertion and scoreboard check)
