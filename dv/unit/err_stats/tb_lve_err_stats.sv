@@ -368,10 +368,6 @@ module tb_lve_err_stats;
     cycle++;
   endtask
 
-  task automatic run_phase(phase_e phase, int cycles);
-    repeat (cycles) step(phase);
-  endtask
-
   // LATENCIES
   // The rules fix no latency, so one isolated event measures them, and every
   // later check holds the design to the same values.
@@ -433,8 +429,7 @@ module tb_lve_err_stats;
   // that it touches in every cycle from the event until the event shows, so
   // the per-cycle checks of step() see the snapshot in the cycle of the
   // update. The totals at the end are worked out from the rules by hand.
-  // The cases are written as a table of cycles and run by one call of step(),
-  // because Verilator copies a task with delays at every call.
+  // The cases are written as a table of cycles and run as the first phase.
   function automatic int script_add();
     int at = script_length;
     script_intake_valid[at] = '0;
@@ -547,23 +542,36 @@ module tb_lve_err_stats;
     script_expect_counter(14, int'(first_class), 2, 3, "pair beside them");
   endfunction
 
-  task automatic run_same_cycle_cases();
-    build_same_cycle_cases();
-    for (int at = 0; at < script_length; at++) begin
-      script_index = at;
-      step(PHASE_SCRIPT);
-      if (script_expect[at]) begin
-        check(snap_frags == STAT_W'(script_frags[at]), $sformatf(
-              "%s shows %0d fragments, expected %0d", script_what[at], snap_frags, script_frags[at]));
-        check(snap_bytes == STAT_W'(script_bytes[at]), $sformatf(
-              "%s shows %0d bytes, expected %0d", script_what[at], snap_bytes, script_bytes[at]));
-      end
+  task automatic check_script_cycle(int at);
+    if (script_expect[at]) begin
+      check(snap_frags == STAT_W'(script_frags[at]), $sformatf(
+            "%s shows %0d fragments, expected %0d", script_what[at], snap_frags, script_frags[at]));
+      check(snap_bytes == STAT_W'(script_bytes[at]), $sformatf(
+            "%s shows %0d bytes, expected %0d", script_what[at], snap_bytes, script_bytes[at]));
     end
-    check(scripted_races >= 9, $sformatf(
-          "only %0d scripted snapshots in the cycle of an update", scripted_races));
   endtask
 
   // SEQUENCE
+  // Every phase runs through the one call of step() below, because Verilator
+  // copies a task with delays, and all that it calls, at each call. The
+  // scripted cases come first and run for the length of their table, and the
+  // random phases start from a new reset.
+  localparam int PHASES = 9;
+  localparam phase_e PHASE_ORDER[PHASES] = '{
+      PHASE_SCRIPT,
+      PHASE_MIXED,
+      PHASE_PAIRED,
+      PHASE_SPARSE,
+      PHASE_DENSE,
+      PHASE_WIDE,
+      PHASE_MIXED,
+      PHASE_IDLE,
+      PHASE_SWEEP
+  };
+  localparam int PHASE_CYCLES[PHASES] = '{
+      0, 3000, 2000, 2000, 2000, WIDE_CYCLES, 1000, HISTORY, NPD * NUM_CLASSES + HISTORY
+  };
+
   initial begin
     passed = 0;
     failed = 0;
@@ -584,22 +592,31 @@ module tb_lve_err_stats;
     measure();
 
     if (event_latency >= 1 && read_latency >= 1 && counted_latency >= 1) begin
-      apply_reset();
-      clear_model();
-      cycle = HISTORY;
-      run_same_cycle_cases();
+      for (int index = 0; index < PHASES; index++) begin
+        phase_e phase;
+        int cycles;
 
-      apply_reset();
-      clear_model();
-      cycle = HISTORY;
-      run_phase(PHASE_MIXED, 3000);
-      run_phase(PHASE_PAIRED, 2000);
-      run_phase(PHASE_SPARSE, 2000);
-      run_phase(PHASE_DENSE, 2000);
-      run_phase(PHASE_WIDE, WIDE_CYCLES);
-      run_phase(PHASE_MIXED, 1000);
-      run_phase(PHASE_IDLE, HISTORY);
-      run_phase(PHASE_SWEEP, NPD * NUM_CLASSES + HISTORY);
+        phase  = PHASE_ORDER[index];
+        cycles = PHASE_CYCLES[index];
+        if (index < 2) begin
+          apply_reset();
+          clear_model();
+          cycle = HISTORY;
+        end
+        if (phase == PHASE_SCRIPT) begin
+          build_same_cycle_cases();
+          cycles = script_length;
+        end
+        for (int at = 0; at < cycles; at++) begin
+          if (phase == PHASE_SCRIPT) script_index = at;
+          step(phase);
+          if (phase == PHASE_SCRIPT) check_script_cycle(at);
+        end
+        if (phase == PHASE_SCRIPT) begin
+          check(scripted_races >= 9, $sformatf(
+                "only %0d scripted snapshots in the cycle of an update", scripted_races));
+        end
+      end
 
       check(intake_sent_events > 1000, $sformatf(
             "only %0d intake events with sent bytes", intake_sent_events));
