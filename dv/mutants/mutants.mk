@@ -2,3 +2,20 @@
 # make mutants runs the rows marked for CI, and MUTANT_ROWS=all runs them all.
 MUTANT_ROWS ?= ci
 export MUTANT_ROWS
+
+# EQUIVALENCE PROOFS
+# A survivor is waived only where eqy proves it equivalent. Each proof
+# compares rtl/ with the copy that the runner makes for its row, so the
+# runner runs first and fails the proof if it cannot apply the fault.
+MUTANT_PROOFS := $(wildcard dv/mutants/m*.eqy)
+
+.PHONY: mutant-proofs
+mutant-proofs:
+	@[ -n "$(strip $(MUTANT_PROOFS))" ] || { echo "mutant-proofs: no proof in dv/mutants"; exit 1; }
+	@status=0; for proof in $(MUTANT_PROOFS); do \
+	  id=$$(basename $$proof .eqy); \
+	  if dv/mutants/run_mutants dv/mutants/mutants.tsv --only $$id -j 1 \
+	    && eqy -f -j $(or $(NPROC),2) -d build/mutants/$$id-eqy $$proof > build/mutants/$$id-eqy.log 2>&1; \
+	  then echo "$$id: proved equivalent"; \
+	  else echo "$$id: not proved, see build/mutants/$$id-eqy.log"; status=1; fi; \
+	done; exit $$status
