@@ -4,6 +4,7 @@ include tools/tools.mk
 include dv/tests.mk
 include dv/murphi/models.mk
 include dv/tb/test.mk
+include dv/link/link.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 
@@ -15,11 +16,11 @@ MACRO_MODELS := $(addprefix rtl/,$(shell cat $(MACRO_FILES)))
 WAIVERS := dv/lint/waivers.vlt
 
 # BUILDS
-# Each build is a top module. lve_top takes LVE_CFG_DEFAULT, and the layout
-# and smoke builds are thin wrappers that pass LVE_CFG_LAYOUT (syn/) and
-# LVE_CFG_SMOKE (dv/lint/), because a struct parameter cannot be given on a
-# command line.
-BUILD_TOPS := lve_top lve_top_layout lve_top_smoke
+# Each build is a top module. lve_top takes LVE_CFG_DEFAULT, and the layout,
+# smoke and ONU builds are thin wrappers that pass LVE_CFG_LAYOUT (syn/),
+# LVE_CFG_SMOKE (dv/lint/) and LVE_CFG_ONU (rtl/), because a struct parameter
+# cannot be given on a command line.
+BUILD_TOPS := lve_top lve_top_layout lve_top_smoke lve_top_onu
 BUILD_WRAPPERS := syn/lve_top_layout.sv dv/lint/lve_top_smoke.sv
 LINT_TOPS ?= $(BUILD_TOPS)
 LINT_EXTRA_FILES ?= $(BUILD_WRAPPERS)
@@ -46,10 +47,13 @@ VERILATOR_RUN_FLAGS := +verilator+rand+reset+2
 COVERAGE_MIN ?= 90
 PASS_LINE := ^[0-9]+ passed, 0 failed$$
 
-.PHONY: ci lint test elab synth eq pnr eq-layout gate gate-test gate-reset model coverage formal \
+.PHONY: ci link lint test elab synth eq pnr eq-layout gate gate-test gate-reset model coverage formal \
 	mutants clean FORCE
 
-ci: lint elab formal mutants coverage test
+ci: lint elab formal mutants coverage link test
+
+# LINK TEST
+link: test-link test-link-dirbug
 
 # LINT
 lint:
