@@ -87,7 +87,7 @@ module lve_apb_regs
 
   // CONSTANTS
   localparam logic [31:0] ID_VALUE = 32'h4C56_4530;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0200;
   localparam logic [FRAME_LEN_W-1:0] FRAME_LEN_RESET = FRAME_LEN_W'(MAX_FRAME_LEN);
   localparam logic [GRACE_W-1:0] GRACE_RESET = GRACE_W'(1);
   localparam int unsigned KEY_WORDS = KEY_W / 32;
