@@ -1,52 +1,71 @@
 # LAYOUT
 # Every unit of the layout build is laid out on its own by make pnr (or the
-# units named in PNR_UNITS), and the whole build by make pnr-whole. Each run
-# synthesizes its top, takes it through the stock flow from syn/config.mk and
-# syn/lve.sdc, proves the routed netlist equal to the RTL and checks the
-# layout. A unit of one direction is laid out in the direction with the
-# larger build (syn/units).
+# units named in PNR_UNITS), and the whole build by make pnr-whole. make
+# pnr-onu lays out the units of the ONU build (PNR_ONU_UNITS) in folders of
+# its own. Each run synthesizes its top, takes it through the stock flow from
+# syn/config.mk and syn/lve.sdc, proves the routed netlist equal to the RTL
+# and checks the layout. A unit of one direction is laid out in the direction
+# with the larger build, or for the ONU the direction that is new to it
+# (syn/units).
 PNR_UNITS ?= intake port_ctrl cb_gen ks_sched aes_pipe combine err_stats regs
 PNR_WORK := $(CURDIR)/$(BUILD)/pnr
 LAYOUT_SYNTH := $(BUILD)/synth/$(LAYOUT_TOP)
 LAYOUT_WORK := $(PNR_WORK)/whole
 
+# The AES pipeline takes no configuration, so the ONU's is the layout build's.
+PNR_ONU_UNITS ?= intake port_ctrl cb_gen ks_sched combine err_stats regs
+PNR_ONU_WORK := $(CURDIR)/$(BUILD)/pnr-onu
+ONU_UNIT_FILES := syn/units/lve_unit_onu.f
+
 # $(call pnr_top,run), $(call pnr_files,run), $(call pnr_synth,run)
 pnr_top = $(if $(filter whole,$(1)),$(LAYOUT_TOP),lve_unit_$(1))
 pnr_files = $(RTL_FILES) $(if $(filter whole,$(1)),$(LAYOUT_FILES),syn/units/lve_unit_$(1).sv)
 pnr_synth = $(BUILD)/synth/$(call pnr_top,$(1))
-pnr_check_args = $(foreach run,$(1),--run $(run) $(call PNR_REPORTS,$(PNR_WORK)/$(run)) \
-	$(call PNR_RESULTS,$(PNR_WORK)/$(run)))
+pnr_check_args = $(foreach run,$(2),--run $(run) $(call PNR_REPORTS,$(1)/$(run)) \
+	$(call PNR_RESULTS,$(1)/$(run)))
 
-# Flow variables of one run. A unit's die is sized from its own netlist by
-# the utilization of config.mk.
-PNR_VARIABLES = DESIGN_NAME=$(call pnr_top,$(1)) $(PNR_VARIABLES_$(1))
+# Flow variables of one run, by its target without pnr- (intake, onu-intake).
+# A unit's die is sized from its own netlist by the utilization of config.mk.
+PNR_VARIABLES = DESIGN_NAME=$(2) $(PNR_VARIABLES_$(patsubst pnr-%,%,$(1)))
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS) whole)
+.PHONY: pnr pnr-onu $(addprefix pnr-,$(PNR_UNITS) whole) $(addprefix pnr-onu-,$(PNR_ONU_UNITS))
 
+# $(call pnr_rules,target,run,top,file list,synthesis folder,work folder,
+# equivalence folder)
 define pnr_rules
-pnr-$(1):
-	@mkdir -p $(call pnr_synth,$(1)) $(PNR_WORK) $(BUILD)/eq
-	$$(call SYNTH,$(call pnr_top,$(1)),$(call pnr_files,$(1)),$(SDC),$(call pnr_synth,$(1))) \
-	  > $(call pnr_synth,$(1))/synth.log 2>&1 || { tail -20 $(call pnr_synth,$(1))/synth.log; exit 1; }
-	@grep 'FLOW-040' $(call pnr_synth,$(1))/synth.log
-	@date +%s > $(PNR_WORK)/$(1).start
-	$$(call PNR,$(abspath $(call pnr_synth,$(1))/$(call pnr_top,$(1)).v),$(SDC),$(PNR_WORK)/$(1),finish,$(call PNR_VARIABLES,$(1))) \
-	  > $(PNR_WORK)/$(1).log 2>&1 || { tail -30 $(PNR_WORK)/$(1).log; exit 1; }
-	@echo "wall $$$$(( $$$$(date +%s) - $$$$(cat $(PNR_WORK)/$(1).start) ))" \
-	  > $(call PNR_REPORTS,$(PNR_WORK)/$(1))/6_wall.rpt
-	$$(call EQ,$(call pnr_top,$(1)),$(call pnr_files,$(1)),$(call PNR_RESULTS,$(PNR_WORK)/$(1))/6_final.v,$(call pnr_synth,$(1))/stages,$(BUILD)/eq/$(call pnr_top,$(1)))
-	python3 syn/check_layout.py $(call pnr_check_args,$(1))
+$(1):
+	@mkdir -p $(5) $(6)
+	$$(call SYNTH,$(3),$(4),$(SDC),$(5)) \
+	  > $(5)/synth.log 2>&1 || { tail -20 $(5)/synth.log; exit 1; }
+	@grep 'FLOW-040' $(5)/synth.log
+	@date +%s > $(6)/$(2).start
+	$$(call PNR,$(abspath $(5)/$(3).v),$(SDC),$(6)/$(2),finish,$(call PNR_VARIABLES,$(1),$(3))) \
+	  > $(6)/$(2).log 2>&1 || { tail -30 $(6)/$(2).log; exit 1; }
+	@echo "wall $$$$(( $$$$(date +%s) - $$$$(cat $(6)/$(2).start) ))" \
+	  > $(call PNR_REPORTS,$(6)/$(2))/6_wall.rpt
+	$$(call EQ,$(3),$(4),$(call PNR_RESULTS,$(6)/$(2))/6_final.v,$(5)/stages,$(7))
+	python3 syn/check_layout.py $(call pnr_check_args,$(6),$(2))
 endef
-$(foreach run,$(PNR_UNITS) whole,$(eval $(call pnr_rules,$(run))))
+$(foreach run,$(PNR_UNITS) whole,$(eval $(call pnr_rules,pnr-$(run),$(run),$(call pnr_top,$(run)),\
+	$(call pnr_files,$(run)),$(call pnr_synth,$(run)),$(PNR_WORK),$(BUILD)/eq/$(call pnr_top,$(run)))))
+$(foreach run,$(PNR_ONU_UNITS),$(eval $(call pnr_rules,pnr-onu-$(run),$(run),lve_unit_$(run),\
+	$(ONU_UNIT_FILES) syn/units/lve_unit_$(run).sv,$(BUILD)/synth-onu/lve_unit_$(run),$(PNR_ONU_WORK),\
+	$(BUILD)/eq-onu/lve_unit_$(run))))
 
 # Every unit runs, and the table of all of them is printed, even where one
 # fails.
-pnr:
-	@status=0; for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+# $(call pnr_all,target prefix,units,work folder)
+pnr_all = status=0; for unit in $(2); do \
+	  $(MAKE) --no-print-directory $(1)$$unit || status=1; \
 	done; \
-	python3 syn/check_layout.py $(call pnr_check_args,$(PNR_UNITS)) || status=1; \
+	python3 syn/check_layout.py $(call pnr_check_args,$(3),$(2)) || status=1; \
 	exit $$status
+
+pnr:
+	@+$(call pnr_all,pnr-,$(PNR_UNITS),$(PNR_WORK))
+
+pnr-onu:
+	@+$(call pnr_all,pnr-onu-,$(PNR_ONU_UNITS),$(PNR_ONU_WORK))
 
 # The proof alone, on a netlist of the layout build that is already there, by
 # default the routed one. EQ_STAGES must hold the stages of the synthesis run

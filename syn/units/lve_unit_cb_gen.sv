@@ -1,9 +1,15 @@
 // Layout unit: one counter-block generator.
+
+// The file list may name the configuration of another build.
+`ifndef LVE_UNIT_CFG
+`define LVE_UNIT_CFG LVE_CFG_LAYOUT
+`endif
+
 module lve_unit_cb_gen
   import lve_pkg::*;
 #(
-    parameter lve_cfg_t CFG = LVE_CFG_LAYOUT,
-    parameter lve_dir_e DIR = DIR_DS
+    parameter lve_cfg_t CFG = `LVE_UNIT_CFG,
+    parameter lve_dir_e DIR = tx_dir(CFG.role)
 ) (
     input  logic          clk_i,
     input  logic          rst_ni,

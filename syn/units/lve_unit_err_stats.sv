@@ -1,8 +1,14 @@
 // Layout unit: the statistics counters, with their event arrays as packed ports.
+
+// The file list may name the configuration of another build.
+`ifndef LVE_UNIT_CFG
+`define LVE_UNIT_CFG LVE_CFG_LAYOUT
+`endif
+
 module lve_unit_err_stats
   import lve_pkg::*;
 #(
-    parameter lve_cfg_t CFG = LVE_CFG_LAYOUT,
+    parameter lve_cfg_t CFG = `LVE_UNIT_CFG,
     localparam int unsigned NPD = 2 * CFG.ports,
     localparam int unsigned CLS_W = $bits(lve_err_e)
 ) (

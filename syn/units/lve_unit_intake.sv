@@ -1,8 +1,14 @@
 // Layout unit: one intake with its credits and frame tracker.
+
+// The file list may name the configuration of another build.
+`ifndef LVE_UNIT_CFG
+`define LVE_UNIT_CFG LVE_CFG_LAYOUT
+`endif
+
 module lve_unit_intake
   import lve_pkg::*;
 #(
-    parameter lve_cfg_t CFG = LVE_CFG_LAYOUT,
+    parameter lve_cfg_t CFG = `LVE_UNIT_CFG,
     parameter lve_dir_e DIR = DIR_US
 ) (
     input  logic                           clk_i,

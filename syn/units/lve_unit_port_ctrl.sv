@@ -1,8 +1,14 @@
 // Layout unit: one port control with its merge, classifier, key store and guards.
+
+// The file list may name the configuration of another build.
+`ifndef LVE_UNIT_CFG
+`define LVE_UNIT_CFG LVE_CFG_LAYOUT
+`endif
+
 module lve_unit_port_ctrl
   import lve_pkg::*;
 #(
-    parameter lve_cfg_t CFG = LVE_CFG_LAYOUT
+    parameter lve_cfg_t CFG = `LVE_UNIT_CFG
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,

@@ -1,8 +1,14 @@
 // Layout unit: the APB register block beside the known-answer self-test.
+
+// The file list may name the configuration of another build.
+`ifndef LVE_UNIT_CFG
+`define LVE_UNIT_CFG LVE_CFG_LAYOUT
+`endif
+
 module lve_unit_regs
   import lve_pkg::*;
 #(
-    parameter lve_cfg_t CFG = LVE_CFG_LAYOUT,
+    parameter lve_cfg_t CFG = `LVE_UNIT_CFG,
     localparam int unsigned PIPES = CFG.pipelines,
     localparam int unsigned CLS_W = $bits(lve_err_e)
 ) (
