@@ -914,6 +914,69 @@ don't-care is sound. Of the units, only port control, CB generator and
 keystream scheduler hold such a select. The others are proved with x left
 free.
 
+ONU build
+~~~~~~~~~
+
+The ONU build (1 port, 1 pipeline, one ONU context, 16 classifier rows)
+synthesizes to about 177,000 cells, so we lay it out unit by unit as well,
+from the same ``syn/config.mk`` and ``syn/lve.sdc`` and to the same criteria.
+``make pnr-onu`` runs every unit, ``make pnr-onu-intake`` and the like run
+one, and ``PNR_ONU_UNITS`` narrows the list. The runs keep their own folders
+(``synth-onu``, ``pnr-onu`` and ``eq-onu`` in the build folder).
+
+The unit tops are those of the layout build. Each takes its configuration
+from the macro ``LVE_UNIT_CFG``, which is ``LVE_CFG_LAYOUT`` unless the file
+list defines it. The ONU runs read ``syn/units/lve_unit_onu.f``, which
+defines it as ``LVE_CFG_ONU`` and then reads the RTL. The AES pipeline takes
+no configuration, so its unit is the same in both builds and is not laid out
+again.
+
+A unit of one direction is laid out in the direction that is new or larger
+for the ONU. The CB generator and combine tops take the transmit direction
+of their configuration, DS in the layout build and US in the ONU build. The
+intake stays on US in both, because the ONU's US intake is the one that
+holds the transmit credits and the burst checks together.
+
+====================  =========  ==================================
+unit top              direction  ONU cells in synthesis, DS and US
+====================  =========  ==================================
+``lve_unit_intake``   US         2,367 and 2,666
+``lve_unit_cb_gen``   US         14,404 and 15,787
+``lve_unit_combine``  US         19,482 and 32,071 (only US has the
+                                 delay-line register files)
+====================  =========  ==================================
+
+The rows come from one ``make pnr-onu`` on the RTL with the build roles,
+before the VERSION value of release 1.2, with the same columns as the table
+above.
+
+==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
+run         cells    macros  setup WC  hold WC  setup BC  hold BC  DRC   hold  core area    wall
+                                                                         bufs  (um^2)       (s)
+==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
+intake      3,254    0       143.98    5.93     858.20    8.60     0     41    1,006.5      47
+port_ctrl   38,123   0       142.11    16.32    849.58    8.68     0     258   13,567.1     136
+cb_gen      17,181   0       323.16    44.12    1,086.96  19.47    0     53    5,884.0      75
+ks_sched    5,762    0       468.13    25.69    990.11    15.59    0     0     1,642.4      52
+combine     34,711   2       658.93    29.87    1,079.39  16.76    0     8     13,068.6     105
+err_stats   11,698   0       220.46    29.07    869.29    18.59    0     0     4,681.0      72
+regs        4,535    0       207.86    11.36    749.01    10.83    0     13    1,418.6      69
+==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
+
+Every run meets every criterion, and the layout check passed on all 7
+units. No unit had a hold miss at BC before the repair, and at most 1.3 % of
+a unit's cells are hold buffers. Port control has no macro, because its
+RAMs are small enough for the flop form of the RAM wrappers. The combine
+unit synthesizes to the same netlist as the layout build's DS combine unit,
+because the transmit sizes of both roles are equal, so its row repeats that
+one. The CB generator differs from the layout build's DS one only in the
+direction bit of the counter block.
+
+The equivalence check proved every routed netlist equal to its RTL. As in
+the layout build, the references of port control, CB generator and keystream
+scheduler hold the constant x of the FIFO and pending counters and were
+proved with x as a don't-care. The others were proved with x left free.
+
 Synthesis warnings
 ------------------
 
