@@ -427,18 +427,19 @@ models and no delays (``GATE_NETLIST`` selects the routed netlist):
 The last runs:
 
 ============  ================================  =================================
-check         synthesized netlist, this         routed netlist, before key store
-              release                           protection
+check         synthesized netlist, this         routed netlist of the whole
+              release                           build, release 1.1
 ============  ================================  =================================
-equivalence   not run                           proved in about 2.5 minutes
-random test   pass, 63,761 checks, 21 s         pass, 63,748 checks
-reset check   pass, 8,350 checks                pass, 8,350 checks
+equivalence   not run                           proved in about 10 minutes
+random test   pass, 63,762 checks, 18 s         pass, 63,761 checks, 124 s
+reset check   pass, 9,363 checks                pass, 8,350 checks
 ============  ================================  =================================
 
-The whole-build layout of this release stopped at extraction (router DRC
-violations), so it left no routed netlist, and so did the port control
-unit's run. The routed netlists of the other unit runs were each proved equal
-to their RTL.
+The reset check of this release also checks the two new TREADY ports
+(``s_us_tready_o`` low in reset and known after it), which is where its extra
+checks come from. The routed netlists of every unit run of the layout build
+(release 1.1) and of the ONU build (this release) were each proved equal to
+their RTL. The layout build of this release was not laid out again.
 
 Before the output TLAST of the combine unit was reset, the reset check failed
 on both netlists and on the RTL, with ``m_ds_tlast_o`` and ``m_us_tlast_o``
