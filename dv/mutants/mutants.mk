@@ -3,6 +3,23 @@
 MUTANT_ROWS ?= ci
 export MUTANT_ROWS
 
+# The runner works under BUILD and runs NPROC mutants at once.
+export MUTANT_WORK = $(BUILD)/mutants
+export MUTANT_JOBS = $(NPROC)
+
+# ONU TEST
+# The errors test on the ONU build, in the generic form of dv/tests.mk, so
+# that the runner can point it at a copy of the RTL.
+TESTS += top_onu_errors
+top_onu_errors_FILES := dv/tb/tb_onu.f
+top_onu_errors_TOP := lve_tb_top
+top_onu_errors_SEEDS := 1
+top_onu_errors_DPI_SRCS := $(TB_MODEL_SRCS)
+top_onu_errors_DPI_CFLAGS := -Iinclude -Idv/model
+top_onu_errors_DPI_LIBS := -lcrypto
+top_onu_errors_PLUSARGS := +LVE_TEST=errors +SEED=1
+top_onu_errors_SIM_ONLY := yes
+
 # EQUIVALENCE PROOFS
 # A survivor is waived only where eqy proves it equivalent. Each proof
 # compares rtl/ with the copy that the runner makes for its row, so the
@@ -14,7 +31,7 @@ mutant-proofs:
 	@[ -n "$(strip $(MUTANT_PROOFS))" ] || { echo "mutant-proofs: no proof in dv/mutants"; exit 1; }
 	@status=0; for proof in $(MUTANT_PROOFS); do \
 	  id=$$(basename $$proof .eqy); \
-	  if dv/mutants/run_mutants dv/mutants/mutants.tsv --only $$id -j 1 \
+	  if MUTANT_WORK=build/mutants dv/mutants/run_mutants dv/mutants/mutants.tsv --only $$id -j 1 \
 	    && eqy -f -j $(or $(NPROC),2) -d build/mutants/$$id-eqy $$proof > build/mutants/$$id-eqy.log 2>&1; \
 	  then echo "$$id: proved equivalent"; \
 	  else echo "$$id: not proved, see build/mutants/$$id-eqy.log"; status=1; fi; \

@@ -1474,6 +1474,21 @@ module tb_lve_port_ctrl_bench
     return c == BCAST ? dut.u_key_store.bcast_valid_q[s] : dut.u_key_store.valid_q[2*c+s];
   endfunction
 
+  // The OLT cases name ONUs that the ONU build lacks. Both builds elaborate
+  // them, so they read the model through these functions, because a constant
+  // index past the end of an array does not elaborate.
+  function automatic bit model_poisoned(int c, int s);
+    return poisoned_m[c][s];
+  endfunction
+
+  function automatic bit model_valid(int c, int s);
+    return valid_m[c][s];
+  endfunction
+
+  function automatic bit model_active(int c, int dir);
+    return context_m[c].active[dir];
+  endfunction
+
   // READ OUTCOMES AND EVENTS
   // Every read of a row is matched with the event output three cycles later:
   // a corrected read of a valid slot by a fragment or the scrubber, and the
@@ -1815,7 +1830,7 @@ module tb_lve_port_ctrl_bench
         uncorrectable_events - count_then == 1, $sformatf(
         "ONU 31: %0d uncorrectable events for one poisoned slot", uncorrectable_events - count_then
         ));
-    check(poisoned_m[31][0] && store_poisoned(31, 0) && !store_valid(31, 0),
+    check(model_poisoned(31, 0) && store_poisoned(31, 0) && !store_valid(31, 0),
           "ONU 31 slot A not poisoned");
     load(31, 0, RES_KEY_IN_USE, 0, 23);
     announce(31, 0, f + 10, 1, RES_SW_ACTIVE);
@@ -1889,7 +1904,7 @@ module tb_lve_port_ctrl_bench
     frames(f + 5);
     traffic(33, f + 5, ERR_NONE, ERR_NONE, 1);
     drain();
-    check(context_m[33].active[0] && context_m[33].active[1], "ONU 33 did not switch to slot B");
+    check(model_active(33, 0) && model_active(33, 1), "ONU 33 did not switch to slot B");
   endtask
 
   // A load that follows a corrected scrub read of its row cancels the repair,
@@ -1987,10 +2002,10 @@ module tb_lve_port_ctrl_bench
       wait_cycles(16);
       check(repair_writes == count_then, $sformatf("ONU %0d: repair wrote its row", onu));
       if (onu == 38) begin
-        check(poisoned_m[38][0] && store_poisoned(38, 0),
+        check(model_poisoned(38, 0) && store_poisoned(38, 0),
               "repair of an uncorrectable row did not poison the slot");
       end else begin
-        check(valid_m[39][0] && outcome(stored_flips_m[row]) == ECC_CLEAN,
+        check(model_valid(39, 0) && outcome(stored_flips_m[row]) == ECC_CLEAN,
               "repair of a clean row changed the slot");
       end
     end
