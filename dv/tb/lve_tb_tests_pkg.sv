@@ -1011,12 +1011,12 @@ package lve_tb_tests_pkg;
     endfunction
 
     task count_stalls();
+      virtual lve_stream_if tx_in;
       forever begin
         @(posedge env.ctl.clk);
+        tx_in = env.in_vif(env.tx_dir);
         for (int port = 0; port < env.ports; port++)
-          if (env.live && env.in_vif(env.tx_dir).tvalid[port] &&
-              !env.in_vif(env.tx_dir).tready[port])
-            stalls++;
+          if (env.live && tx_in.tvalid[port] && !tx_in.tready[port]) stalls++;
       end
     endtask
 
@@ -1124,11 +1124,13 @@ package lve_tb_tests_pkg;
     endfunction
 
     task monitor();
+      virtual lve_stream_if tx_in;
       forever begin
         @(posedge env.ctl.clk);
-        if (counting && env.in_vif(env.tx_dir).tvalid[0]) begin
+        tx_in = env.in_vif(env.tx_dir);
+        if (counting && tx_in.tvalid[0]) begin
           offered++;
-          if (env.in_vif(env.tx_dir).tready[0]) accepted++;
+          if (tx_in.tready[0]) accepted++;
           else stalls++;
         end
       end
