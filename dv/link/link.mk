@@ -9,7 +9,8 @@ LINK_BUILD := $(BUILD)/link
 LINK_TOP := lve_link_top
 LINK_SEEDS := 1 2
 LINK_DIRBUG_SEED := 1
-LINK_SOURCES := dv/link/link.mk dv/link/link.f dv/link/lve_link_pkg.sv dv/link/lve_link_top.sv dv/tb/lve_tb_if.sv
+LINK_SOURCES := dv/link/link.mk dv/link/link.f dv/link/lve_link_pkg.sv dv/link/lve_link_top.sv dv/tb/lve_tb_if.sv \
+	dv/tb/lve_tb_pkg.sv
 LINK_RTL := $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv)
 LINK_MODEL := $(TB_MODEL_SRCS) dv/model/lve_model.h include/lve_regs.h
 LINK_ASSERT := --assert

@@ -1,62 +1,12 @@
 package lve_link_pkg;
 
+  import lve_tb_pkg::*;
+
   // REFERENCE MODEL
-  import "DPI-C" function void lve_model_init(input int ports);
-  import "DPI-C" function void lve_model_set_role(input int role);
+  // Each engine has its own model instance, chosen before every call.
   import "DPI-C" function void lve_model_select(input int instance_index);
-  import "DPI-C" function void lve_model_set_ready(input int ready);
-  import "DPI-C" function void lve_model_write(input int address, input int data);
-  import "DPI-C" function int lve_model_beat(
-    input int port,
-    input int dir,
-    input longint unsigned data,
-    input int keep,
-    input int last,
-    input longint unsigned user,
-    output longint unsigned out_data,
-    output int out_keep,
-    output int out_last,
-    output longint unsigned out_user
-  );
-  import "DPI-C" function int lve_model_command(
-    input int opcode,
-    input int port,
-    input int port_id,
-    input int entry,
-    input bit [127:0] key,
-    input longint unsigned frame,
-    output int read_word
-  );
-  import "DPI-C" function void lve_model_counter(
-    input int port,
-    input int dir,
-    input int cls,
-    output longint unsigned frags,
-    output longint unsigned bytes
-  );
-  import "DPI-C" function int lve_model_violations();
 
-  // REGISTER HEADER
-  import "DPI-C" function int lve_reg(input string name);
-  import "DPI-C" function int lve_reg_cmd(input int opcode, input int port);
-  import "DPI-C" function int lve_reg_entry(input int onu, input int bcast, input int encrypt,
-                                            input int slot);
-  import "DPI-C" function int lve_reg_cnt_sel(input int cls, input int port, input int dir);
-  import "DPI-C" function int lve_reg_key_word(input bit [127:0] key, input int word);
-  import "DPI-C" function int lve_reg_status_ready(input int word);
-  import "DPI-C" function int lve_reg_cmd_busy(input int word);
-  import "DPI-C" function int lve_reg_cmd_done(input int word);
-  import "DPI-C" function int lve_reg_cmd_result(input int word);
-
-  // MODEL BEAT FLAGS
-  localparam int BEAT_EMIT = 1 << 0;
-  localparam int BEAT_START = 1 << 1;
-  localparam int BEAT_MARK = 1 << 2;
-  localparam int BEAT_END = 1 << 3;
-  localparam int BEAT_DROPPED = 1 << 5;
-  localparam int BEAT_FRAGMENT_END = 1 << 7;
-  localparam int BEAT_CLASS_SHIFT = 8;
-  localparam int BEAT_DECISION_SHIFT = 13;
+  localparam int BEAT_CLASS_SHIFT = 8;  // class field of the model's beat flags
 
   // LINK
   localparam int OLT = 0;  // engine index and model instance
@@ -92,20 +42,10 @@ package lve_link_pkg;
     return dir == DS ? "DS" : "US";
   endfunction
 
-  function automatic logic [127:0] random_key();
-    return {$urandom(), $urandom(), $urandom(), $urandom()};
-  endfunction
-
   function automatic logic [63:0] keep_mask(logic [7:0] keep);
     logic [63:0] mask = '0;
     for (int lane = 0; lane < 8; lane++) if (keep[lane]) mask[8*lane+:8] = 8'hFF;
     return mask;
-  endfunction
-
-  function automatic int reg_addr(string name);
-    int value = lve_reg(name);
-    if (value < 0) $fatal(1, "register header has no symbol %s", name);
-    return value;
   endfunction
 
   // LOGGING
@@ -191,74 +131,28 @@ package lve_link_pkg;
 
   // APB DRIVER
   // Every write that the engine accepts also goes to the engine's model instance.
-  class link_apb;
-    virtual lve_apb_if vif;
-    int                instance_index;
+  class link_apb extends lve_apb_bus;
+    int instance_index;
 
     function new(virtual lve_apb_if vif, int instance_index);
-      this.vif = vif;
+      super.new(vif, {engine_name(instance_index), " APB"});
       this.instance_index = instance_index;
     endfunction
 
-    task idle();
-      vif.psel    <= 1'b0;
-      vif.penable <= 1'b0;
-      vif.pwrite  <= 1'b0;
-      vif.paddr   <= '0;
-      vif.pwdata  <= '0;
-      vif.pstrb   <= '0;
-      vif.pprot   <= '0;
-    endtask
+    virtual function void check(bit ok, string what, string expected, string seen);
+      link_log::check(ok, what, expected, seen);
+    endfunction
 
-    task access(bit write, int address, int data, output int rdata, output bit slverr,
-                input logic [2:0] prot = 3'b000);
-      int waited = 0;
-      vif.psel    <= 1'b1;
-      vif.penable <= 1'b0;
-      vif.pwrite  <= write;
-      vif.paddr   <= 12'(address);
-      vif.pwdata  <= write ? data : 32'(0);
-      vif.pstrb   <= write ? 4'hF : 4'h0;
-      vif.pprot   <= prot;
-      @(posedge vif.clk);
-      vif.penable <= 1'b1;
-      do begin
-        @(posedge vif.clk);
-        waited++;
-        if (waited > 1000)
-          $fatal(1, "seed=%0d cycle=%0d APB of the %s: PREADY never rose", link_log::seed,
-                 link_log::cycle, engine_name(instance_index));
-      end while (!vif.pready);
-      rdata  = vif.prdata;
-      slverr = vif.pslverr;
-      idle();
+    virtual function void stop(string what);
+      $fatal(1, "seed=%0d cycle=%0d %s", link_log::seed, link_log::cycle, what);
+    endfunction
+
+    virtual function void completed(bit write, int address, int data, bit slverr);
       if (write && !slverr) begin
         lve_model_select(instance_index);
         lve_model_write(address, data);
       end
-    endtask
-
-    task write(int address, int data, input logic [2:0] prot = 3'b000);
-      int rdata;
-      bit slverr;
-      access(1'b1, address, data, rdata, slverr, prot);
-      link_log::check(!slverr, $sformatf("%s APB write 0x%03h", engine_name(instance_index),
-                                         address), "no PSLVERR", "PSLVERR");
-    endtask
-
-    task read(int address, output int data);
-      bit slverr;
-      access(1'b0, address, 0, data, slverr);
-      link_log::check(!slverr, $sformatf("%s APB read 0x%03h", engine_name(instance_index),
-                                         address), "no PSLVERR", "PSLVERR");
-    endtask
-
-    task read_wide(int address_lo, int address_hi, output longint unsigned value);
-      int lo, hi;
-      read(address_lo, lo);
-      read(address_hi, hi);
-      value = {16'(hi & 32'hFFFF), 32'(lo)};
-    endtask
+    endfunction
   endclass
 
   // ENGINE
@@ -276,32 +170,14 @@ package lve_link_pkg;
     // equal that too.
     task command(int opcode, int port_id, int entry, logic [127:0] key, longint unsigned frame,
                  output int result, input int expect_result = -1);
-      int expected, read_word, status, polls, rdata;
-      bit slverr;
+      int expected, read_word, status;
       string what = $sformatf("%s command %0d (entry 0x%04h, frame %0d)", engine_name(index),
                               opcode, entry, frame);
-      apb.write(reg_addr("CMD_PORT_ID"), port_id);
-      apb.write(reg_addr("CMD_ENTRY"), entry);
-      if (opcode == lve_reg("OP_ANNOUNCE")) begin
-        apb.write(reg_addr("CMD_FRAME_LO"), int'(frame[31:0]));
-        apb.write(reg_addr("CMD_FRAME_HI"), int'(frame[47:32]));
-      end
-      if (opcode == lve_reg("OP_KEY_LOAD"))
-        for (int word = 0; word < 4; word++)
-          apb.write(reg_addr($sformatf("KEY%0d", word)), lve_reg_key_word(key, word),
-                    3'(lve_reg("KEY_PPROT")));
+      apb.command_arguments(opcode, port_id, entry, key, frame);
 
       lve_model_select(index);
       expected = lve_model_command(opcode, 0, port_id, entry, key, frame, read_word);
-      apb.access(1'b1, reg_addr("CMD"), lve_reg_cmd(opcode, 0), rdata, slverr);
-      link_log::check(!slverr, {what, " CMD write"}, "accepted", "PSLVERR");
-      polls = 0;
-      do begin
-        apb.read(reg_addr("CMD_STATUS"), status);
-        if (++polls > 2000)
-          $fatal(1, "seed=%0d cycle=%0d %s never finished", link_log::seed, link_log::cycle,
-                 what);
-      end while (lve_reg_cmd_busy(status));
+      apb.command_issue(lve_reg_cmd(opcode, 0), {what, " CMD write"}, what, status);
       result = lve_reg_cmd_result(status);
       commands++;
       link_log::check(lve_reg_cmd_done(status) != 0, {what, " done"}, "1",

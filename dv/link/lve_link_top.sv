@@ -1,6 +1,7 @@
 module lve_link_top;
 
   import lve_pkg::*;
+  import lve_tb_pkg::*;
   import lve_link_pkg::*;
 
   localparam int unsigned HALF_PERIOD = 938;  // 533 MHz
@@ -221,9 +222,7 @@ module lve_link_top;
         string what = $sformatf("%s %s class %0d", engine_name(engine.index), line_name(dir), cls);
         lve_model_select(engine.index);
         lve_model_counter(0, dir, cls, model_frags, model_bytes);
-        engine.apb.write(reg_addr("CNT_SEL"), lve_reg_cnt_sel(cls, 0, dir));
-        engine.apb.read_wide(reg_addr("CNT_FRAGS_LO"), reg_addr("CNT_FRAGS_HI"), frags);
-        engine.apb.read_wide(reg_addr("CNT_BYTES_LO"), reg_addr("CNT_BYTES_HI"), bytes);
+        engine.apb.read_counter(0, dir, cls, frags, bytes);
         link_log::check_value({what, " fragments"}, model_frags, frags);
         link_log::check_value({what, " bytes"}, model_bytes, bytes);
         link_log::check_value({what, " fragments against the outcomes seen"},

@@ -262,17 +262,20 @@ package lve_tb_pkg;
     longint unsigned cycle;
   } observed_t;
 
-  typedef class lve_env;
-
-  // APB DRIVER
-  class lve_apb_driver;
+  // APB BUS
+  // The owner names the bus in messages, keeps the log and hears of every access that ends.
+  virtual class lve_apb_bus;
     virtual lve_apb_if vif;
-    lve_env            env;
+    string             name;
 
-    function new(virtual lve_apb_if vif, lve_env env);
-      this.vif = vif;
-      this.env = env;
+    function new(virtual lve_apb_if vif, string name);
+      this.vif  = vif;
+      this.name = name;
     endfunction
+
+    pure virtual function void check(bit ok, string what, string expected, string seen);
+    pure virtual function void stop(string what);
+    pure virtual function void completed(bit write, int address, int data, bit slverr);
 
     task idle();
       vif.psel    <= 1'b0;
@@ -299,26 +302,25 @@ package lve_tb_pkg;
       do begin
         @(posedge vif.clk);
         wait_cycles++;
-        if (wait_cycles > 1000) $fatal(1, "seed=%0d cycle=%0d APB: PREADY never rose", lve_log::seed, lve_log::now());
+        if (wait_cycles > 1000) stop({name, ": PREADY never rose"});
       end while (!vif.pready);
       rdata  = vif.prdata;
       slverr = vif.pslverr;
-      env.progress = lve_log::now();
       idle();
-      if (write && !slverr) lve_model_write(address, data);
+      completed(write, address, data, slverr);
     endtask
 
     task write(int address, int data, input logic [2:0] prot = 3'b000);
       int rdata;
       bit slverr;
       access(1'b1, address, data, rdata, slverr, prot);
-      lve_log::check(!slverr, $sformatf("APB write 0x%03h", address), "no PSLVERR", "PSLVERR");
+      check(!slverr, $sformatf("%s write 0x%03h", name, address), "no PSLVERR", "PSLVERR");
     endtask
 
     task read(int address, output int data);
       bit slverr;
       access(1'b0, address, 0, data, slverr);
-      lve_log::check(!slverr, $sformatf("APB read 0x%03h", address), "no PSLVERR", "PSLVERR");
+      check(!slverr, $sformatf("%s read 0x%03h", name, address), "no PSLVERR", "PSLVERR");
     endtask
 
     task read_wide(int address_lo, int address_hi, output longint unsigned value);
@@ -327,6 +329,69 @@ package lve_tb_pkg;
       read(address_hi, hi);
       value = {16'(hi & 32'hFFFF), 32'(lo)};
     endtask
+
+    // COMMANDS
+    task command_arguments(int opcode, int port_id, int entry, logic [127:0] key,
+                           longint unsigned frame);
+      write(reg_addr("CMD_PORT_ID"), port_id);
+      write(reg_addr("CMD_ENTRY"), entry);
+      if (opcode == lve_reg("OP_ANNOUNCE")) begin
+        write(reg_addr("CMD_FRAME_LO"), int'(frame[31:0]));
+        write(reg_addr("CMD_FRAME_HI"), int'(frame[47:32]));
+      end
+      if (opcode == lve_reg("OP_KEY_LOAD")) begin
+        for (int word = 0; word < 4; word++)
+          write(reg_addr($sformatf("KEY%0d", word)), lve_reg_key_word(key, word),
+                3'(lve_reg("KEY_PPROT")));
+      end
+    endtask
+
+    // CMD write, then CMD_STATUS until the command is no longer busy
+    task command_issue(int word, string write_what, string stall_what, output int status);
+      int rdata;
+      int polls = 0;
+      bit slverr;
+      access(1'b1, reg_addr("CMD"), word, rdata, slverr);
+      check(!slverr, write_what, "accepted", "PSLVERR");
+      do begin
+        read(reg_addr("CMD_STATUS"), status);
+        polls++;
+        if (polls > 2000) stop({stall_what, " never finished"});
+      end while (lve_reg_cmd_busy(status));
+    endtask
+
+    // COUNTERS
+    task read_counter(int port, int dir, int cls, output longint unsigned frags,
+                      output longint unsigned bytes);
+      write(reg_addr("CNT_SEL"), lve_reg_cnt_sel(cls, port, dir));
+      read_wide(reg_addr("CNT_FRAGS_LO"), reg_addr("CNT_FRAGS_HI"), frags);
+      read_wide(reg_addr("CNT_BYTES_LO"), reg_addr("CNT_BYTES_HI"), bytes);
+    endtask
+  endclass
+
+  typedef class lve_env;
+
+  // APB DRIVER
+  class lve_apb_driver extends lve_apb_bus;
+    lve_env env;
+
+    function new(virtual lve_apb_if vif, lve_env env);
+      super.new(vif, "APB");
+      this.env = env;
+    endfunction
+
+    virtual function void check(bit ok, string what, string expected, string seen);
+      lve_log::check(ok, what, expected, seen);
+    endfunction
+
+    virtual function void stop(string what);
+      $fatal(1, "seed=%0d cycle=%0d %s", lve_log::seed, lve_log::now(), what);
+    endfunction
+
+    virtual function void completed(bit write, int address, int data, bit slverr);
+      env.progress = lve_log::now();
+      if (write && !slverr) lve_model_write(address, data);
+    endfunction
   endclass
 
   // TRANSMIT SINK
@@ -2363,25 +2428,13 @@ package lve_tb_pkg;
     // The argument registers alone, so that a test can write CMD at a cycle of its choice.
     task command_arguments(int opcode, int port_id, int entry, logic [127:0] key,
                            longint unsigned frame);
-      apb.write(reg_addr("CMD_PORT_ID"), port_id);
-      apb.write(reg_addr("CMD_ENTRY"), entry);
-      if (opcode == lve_reg("OP_ANNOUNCE")) begin
-        apb.write(reg_addr("CMD_FRAME_LO"), int'(frame[31:0]));
-        apb.write(reg_addr("CMD_FRAME_HI"), int'(frame[47:32]));
-      end
-      if (opcode == lve_reg("OP_KEY_LOAD")) begin
-        for (int word = 0; word < 4; word++)
-          apb.write(reg_addr($sformatf("KEY%0d", word)), lve_reg_key_word(key, word),
-                    3'(lve_reg("KEY_PPROT")));
-      end
+      apb.command_arguments(opcode, port_id, entry, key, frame);
     endtask
 
     // CMD write after the arguments, and the result against the model.
     task command_start(int opcode, int port, int port_id, int entry, logic [127:0] key,
                        longint unsigned frame, output int result, input int expect_result = -1);
-      int expected, expected_read, status, read_word, polls;
-      bit slverr;
-      int rdata;
+      int expected, expected_read, status, read_word;
       int context_index = -1;
       bit [1:0] taken;
       if (opcode == lve_reg("OP_KEY_LOAD") || opcode == lve_reg("OP_ANNOUNCE")) begin
@@ -2390,16 +2443,9 @@ package lve_tb_pkg;
       end
       expected = lve_model_command(opcode, port, port_id, entry, key, frame, expected_read);
       if (context_index >= 0) coverage.switches(port, context_index, taken);
-      apb.access(1'b1, reg_addr("CMD"), lve_reg_cmd(opcode, port), rdata, slverr);
-      lve_log::check(!slverr, $sformatf("CMD write op %0d port %0d", opcode, port), "accepted",
-                     "PSLVERR");
-      polls = 0;
-      do begin
-        apb.read(reg_addr("CMD_STATUS"), status);
-        polls++;
-        if (polls > 2000) $fatal(1, "seed=%0d cycle=%0d command op %0d never finished",
-                                 lve_log::seed, lve_log::now(), opcode);
-      end while (lve_reg_cmd_busy(status));
+      apb.command_issue(lve_reg_cmd(opcode, port),
+                        $sformatf("CMD write op %0d port %0d", opcode, port),
+                        $sformatf("command op %0d", opcode), status);
       result = lve_reg_cmd_result(status);
       coverage.result_cg.sample(result);
       commands++;
@@ -2660,9 +2706,7 @@ package lve_tb_pkg;
     // END OF TEST
     task read_counter(int port, int dir, int cls, output longint unsigned frags,
                       output longint unsigned bytes);
-      apb.write(reg_addr("CNT_SEL"), lve_reg_cnt_sel(cls, port, dir));
-      apb.read_wide(reg_addr("CNT_FRAGS_LO"), reg_addr("CNT_FRAGS_HI"), frags);
-      apb.read_wide(reg_addr("CNT_BYTES_LO"), reg_addr("CNT_BYTES_HI"), bytes);
+      apb.read_counter(port, dir, cls, frags, bytes);
     endtask
 
     task check_counters(output int irq_expected);
