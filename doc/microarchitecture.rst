@@ -614,13 +614,16 @@ Timing
 ------
 
 ``make synth`` synthesizes the default build at the ASAP7 slow corner (RVT,
-SS) against ``syn/lve.sdc``. The last run, on this release's RTL, gave
-1,296,013 cells, 325,924 of them registers, and 104 macros (8
-``fakeram_256x128``, 32 ``fakeram_256x64``, 48 ``fakeregfile_128x64`` and 16
-``fakeregfile_64x64``, as before key store protection), and met the 1.876 ns
-clock with 92 ps to spare by the synthesis tool's estimate of the layout.
-Its latest path runs from the select stage of a port control pipeline into
-the read register of the key store's check RAM. The layout build's timing after the router is under "Layout"
+SS) against ``syn/lve.sdc``. The last run, on this release's RTL with the
+build roles, gave 1,296,727 cells, 325,924 of them registers, and 104 macros
+(8 ``fakeram_256x128``, 32 ``fakeram_256x64``, 48 ``fakeregfile_128x64`` and
+16 ``fakeregfile_64x64``, as before key store protection), and met the
+1.876 ns clock with 98 ps to spare by the synthesis tool's estimate of the
+layout, with no warning in its log. Its latest path runs from the cycle
+counter of the register block into a pending count of the keystream
+scheduler. Release 1.1 gave 1,296,013 cells and 92 ps, with its latest path
+from the select stage of a port control pipeline into the read register of
+the key store's check RAM. The layout build's timing after the router is under "Layout"
 below.
 
 Two runs on the way there missed the clock. With key store protection the
@@ -656,7 +659,8 @@ default build            before         1,155,064  287,777    92 ps
 default build            after          1,158,774  286,025    77 ps
 default build            release 1.0    1,171,724  286,025    65 ps
 default build            clock gates    1,135,240  285,778    105 ps
-default build            this release   1,296,013  325,924    92 ps
+default build            release 1.1    1,296,013  325,924    92 ps
+default build            build roles    1,296,727  325,924    98 ps
 ``lve_err_stats`` alone  before         84,305     21,819     62 ps
 ``lve_err_stats`` alone  after          99,109     20,075     99 ps
 ``lve_err_stats`` alone  clock gates    81,856     19,708     55 ps
