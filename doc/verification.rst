@@ -318,8 +318,10 @@ Verilator builds
 Verilator compiles one binary per configuration, and every test on it runs
 from that binary with its own ``+LVE_TEST`` and seed. The default build
 (``build/tb/verilator-default``) serves ``make load``, ``make recovery`` and
-``make test-top-NAME TB_TOOL=verilator``. The smoke and layout coverage builds
-(``build/tb/coverage-smoke``, ``build/tb/coverage-layout``) serve the
+``make test-top-NAME TB_TOOL=verilator``, and the ONU build
+(``build/tb/verilator-onu``) serves ``make load-onu``, ``make recovery-onu`` and
+``make test-onu-NAME TB_TOOL=verilator``. The smoke, layout and ONU coverage
+builds (``build/tb/coverage-smoke``, ``-layout`` and ``-onu``) serve the
 top-level runs of ``make coverage``, which CI runs. CI does not build the
 default configuration in Verilator, because of its build time.
 
@@ -345,7 +347,15 @@ default   8 ports, 4 pipelines              592 s       latency 6 s, the other t
                                                         (10,000 faults) 307 s
 layout    2 ports, 2 pipelines, coverage    185 s       1 to 9 s at 20,000 cycles
 smoke     1 port, 1 pipeline, coverage      109 s       1 to 6 s at 20,000 cycles
+onu       ONU build, coverage               167 to      2 to 8 s at 20,000 cycles
+                                            321 s
 ========  ================================  ==========  ====================================
+
+On this release's RTL, with NPROC=4 and a load average of about 10, the
+default build took 244 s, and its latency, load and recovery runs 6 s, 477 s
+and 280 s. The ONU build (not for coverage) took 95 s with NPROC=2, and its
+load and recovery runs 58 s and 217 s. The ONU coverage build's times were
+taken with NPROC=2 at a load average of 15 to 25.
 
 The optimization levels matter most. With ``-O2`` in ``-CFLAGS`` the layout
 coverage build took 372 s, against 160 s with the levels above, both at a
@@ -358,10 +368,21 @@ minutes each and run side by side. In the simulator the load and recovery
 runs took 126 s and 190 s, and we keep them there as a second opinion
 (``TB_TOOL=sim``).
 
-``.ci/run`` on a clean clone with an empty HOME took 2,238 s with NPROC left
-at the core count (8), while a load run, a layout run and a synthesis run
-shared the machine for its first 20 minutes. The release before key store
-protection took 828 s.
+The statistics unit test had the longest unit build. Verilator copies a task
+with delays, and every task that it calls, into each caller. The testbench
+called its per-cycle task from nine places, so one coroutine grew to about
+114,000 lines in a 9.3 MB C++ file that one compiler process took more than
+eight minutes on. The testbench now runs every phase through one call of
+that task, which leaves a 2.6 MB file. With NPROC=2 on the shared machine the
+build took 1,122 s before and 80 s after, both run side by side at a load
+average of about 18. We kept Verilator's default optimization level for the
+unit tests. At ``-O0`` the largest file compiled in 88 s instead of 141 s,
+but a seed ran 44 s instead of 6 s.
+
+``.ci/run`` on a clean clone with an empty HOME took 1,380 s with NPROC left
+at the core count (8) on an otherwise idle machine. Release 1.1 took 2,238 s
+while other runs shared the machine, and the release before key store
+protection 828 s.
 
 Unit tests
 ----------
@@ -397,6 +418,14 @@ The formal proofs are listed with their assumptions in
 ``dv/formal/README.rst``. The two Murphi models and what they leave out are
 described under "Protocol models" in ``doc/microarchitecture.rst``. The
 mutant table and how it is drawn are in ``dv/mutants/README.rst``.
+The mutant table holds 46 one-line faults, each with the test that must
+catch it. Ten of them were drawn from the lines that the build roles added.
+Faults in those lines are caught by the ONU instances of the unit benches or
+by ``top_onu_errors``, the errors test of the ONU build. Every fault is killed
+except two equivalent mutants. Both waived mutants are proved equivalent by eqy with ``make
+mutant-proofs``, which runs outside CI. It took 750 s for m09 and 170 s for
+m35 with NPROC=2. The m35 proof is sequential, because the two designs agree
+only in states reachable from reset.
 
 Netlists
 --------

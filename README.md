@@ -1,6 +1,6 @@
 # Louver-ENC
 
-Release 1.1 (the VERSION register reads 0x00010100).
+Release 1.2 (the VERSION register reads 0x00010200).
 
 Louver-ENC is an AES-128 counter-mode encryption engine for the line card of
 a 10 Gb/s symmetric PON OLT. It encrypts every fragment payload of up to eight
@@ -9,7 +9,12 @@ switches keys at an announced frame and adds a fixed latency of 48 cycles at
 533 MHz. The engine builds every counter block itself from the direction, the
 frame count and the block index, never by incrementing a 128-bit counter, and
 keeps a high-water mark per key slot so that no counter block is used twice
-under one key. Downstream fails closed.
+under one key. The transmit direction fails closed.
+
+The same RTL also builds the ONU side of the link: one port, one key
+context, burst-mode transmit on US and line-paced receive on DS. A field of
+the configuration struct gives the build its role, and every direction
+takes its behaviour from whether it transmits or receives.
 
 ```
  s_ds/s_us[p] -> intake + frame tracker (x16) --beats--> combine: delay line, ring, XOR (x16) -> m_ds/m_us[p]
@@ -23,8 +28,9 @@ under one key. Downstream fails closed.
 
 ## Features
 
-- Eight ports, each with a 64-bit AXI4-Stream input and output per direction.
-  Downstream has TREADY; upstream is never stalled.
+- Eight ports, each with a 64-bit AXI4-Stream input and output per direction,
+  all with TREADY. The transmit direction (DS on the OLT) may backpressure,
+  and the receive direction (US on the OLT) is never stalled.
 - Port-ID classifier per port: 1,024 entries in four hashed ways of 256 rows
   with an 8-entry stash, updated hitlessly over APB.
 - Two key slots per ONU for 128 ONUs per port plus a broadcast pair. Keys are
@@ -51,9 +57,14 @@ under one key. Downstream fails closed.
   free merge cycles, without changing the 48-cycle latency. Corrected and
   uncorrectable counts, the last error, scrub passes, two interrupts and
   error injection on a key load are in the registers.
-- One configuration struct (`lve_pkg::lve_cfg_t`) sizes every unit. The
-  default build has 8 ports and 4 pipelines, the layout build 2 and 2, the
-  smoke build 1 and 1.
+- ONU build (`lve_top_onu`): one port and one pipeline, the ONU's own key
+  pair and the broadcast pair, a 16-row classifier, burst-mode transmit on
+  US with several bursts a frame and full rate after an idle gap, and DS
+  receive that filters other ONUs' port IDs as port-ID errors. Its transmit
+  keystream is the OLT's receive keystream for the same key and frame.
+- One configuration struct (`lve_pkg::lve_cfg_t`) sizes every unit and names
+  the role. The default build has 8 ports and 4 pipelines, the layout build
+  2 and 2, the smoke build 1 and 1, all OLT, and the ONU build 1 and 1.
 
 The interface, registers and every rule a user can observe are specified in
 [doc/interface.rst](doc/interface.rst). The unit boundaries are in
@@ -64,94 +75,100 @@ for software is [include/lve_regs.h](include/lve_regs.h).
 ## Building and testing
 
 The test command is `make ci`, which runs lint, elab, formal, mutants,
-coverage and test. `.ci/run` installs the packages it needs and calls it.
+coverage, link and test. `.ci/run` installs the packages it needs and calls it.
 The tools that run each step, with their versions, are listed in
 [tools/README.rst](tools/README.rst).
 
 | target | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the default, layout and smoke builds |
+| `make lint` | Verilator `-Wall` and slang on the default, layout, smoke and ONU builds |
 | `make elab` | synthesis reads each build and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | every unit test in the simulator and in Verilator, and the top-level tests in the simulator |
-| `make test-NAME`, `make test-top-NAME` | one unit test, one top-level test (`TB_TOOL=verilator` runs it in Verilator) |
+| `make test-NAME`, `make test-top-NAME`, `make test-onu-NAME` | one unit test, one top-level test, one top-level test on the ONU build (`TB_TOOL=verilator` runs it in Verilator) |
+| `make link` | the link test of an OLT and an ONU back to back (`test-link`), and its run on a copy of the RTL with a deliberate direction-bit bug (`test-link-dirbug`), in Verilator |
 | `make formal` | the SymbiYosys proofs in `dv/formal` |
 | `make mutants` | the mutant table in `dv/mutants` against its tests |
-| `make coverage` | line and branch coverage of the unit tests and of the top-level tests in Verilator on the smoke and layout builds, and the test plan's cover points |
+| `make mutant-proofs` | the eqy proofs of the waived mutants (outside CI) |
+| `make coverage` | line and branch coverage of the unit tests and of the top-level tests in Verilator on the smoke, layout and ONU builds, and the test plan's cover points |
 | `make model` | the Murphi models in `dv/murphi` (outside CI) |
 | `make load`, `make recovery` | the one-million-cycle load run and the 10,000-fault campaign, in Verilator on the default build (outside CI) |
-| `make synth` | the default build synthesized and timed at the slow corner (outside CI) |
+| `make load-onu`, `make recovery-onu` | the same on the ONU build (outside CI) |
+| `make synth` | the default build synthesized and timed at the slow corner (outside CI); `SYNTH_TOP=lve_top_onu` takes the ONU build |
 | `make pnr` | every unit of the layout build through synthesis, the router, the equivalence check of the routed netlist and the layout check (outside CI); `PNR_UNITS=...` picks units |
 | `make pnr-whole` | the same for the whole layout build (outside CI) |
+| `make pnr-onu` | every unit of the ONU build, the same way (outside CI); `PNR_ONU_UNITS=...` picks units |
 | `make eq-layout`, `make gate` | the equivalence check of an existing layout netlist, and its gate-level runs from X (outside CI) |
 | `make ecc_long` | the key store flip test for twelve rounds at two more seeds, in Verilator on the default build (outside CI) |
 
-A clean clone with an empty HOME passed `.ci/run` in 37 minutes 18 seconds on
-8 cores, while a load run, a layout run and a synthesis run shared the
-machine for its first 20 minutes (`test`: 100 passed, 0 failed).
+A clean clone with an empty HOME passed `.ci/run` in 23 minutes 0 seconds on
+8 cores with nothing else running (`test`: 125 passed, 0 failed; `make link`:
+3 passed).
 
 ## Measured results
 
 Targets are the requirements'. Each figure names the make target and the
 build that measured it (default: 8 ports and 4 pipelines, layout: 2 and 2,
-smoke: 1 and 1).
+smoke: 1 and 1, all OLT; onu: the ONU build). Figures are on this release's
+RTL unless the row says otherwise. The Verilator runs of latency, load and
+recovery on both builds ran before the VERSION register took its value of
+this release, which is the only RTL change since. The testbench has since
+changed in form only (shared APB helpers), with unchanged logs on the smoke,
+layout and ONU runs that were compared.
 
 | figure | target | measured | make target, build |
 | --- | --- | --- | --- |
-| Latency, unbackpressured beats | 48 cycles, no variation | 48 min, 48 max over 34,739 beats; 48 over all 3,169,090 beats of the load run; both with the scrubber at its shortest interval and repairs forced by single flips | `make test-top-latency TB_TOOL=verilator` and `make load`, default, Verilator |
-| Load: 16 port-directions at line rate, 16-byte fragments, 1,000,000 cycles | no US stall, no deadline miss | 100.0 % of line rate offered on all 16; 0 deadline misses; no US drop; 1,558,979 blocks issued for 1,558,979 needed, every one recorded for the reuse rule and none used twice; scrubber at interval 1 with 540 to 859 corrected reads a port from forced flips | `make load`, default, Verilator, seed 1 |
-| Pipeline occupancy under that load | reported | 39.1 % on each of the 4 pipelines | `make load`, default, Verilator |
-| Recovery after 10,000 injected input faults | at least 99 % of ports correct at the next fragment | 17,792 of 17,792 probes correct (100 %), on the RTL before the statistics clock gates and the last intake and key store timing changes | `make recovery`, default, Verilator, seed 7 |
+| Latency, unbackpressured beats | 48 cycles, no variation | 48 min, 48 max over 34,739 beats; 48 over all 3,169,075 beats of the load run; both with the scrubber at its shortest interval and repairs forced by single flips | `make test-top-latency TB_TOOL=verilator` and `make load`, default, Verilator |
+| Latency, ONU build, both directions | 48 cycles, no variation | 48 min, 48 max over 2,247 beats, with US bursts after idle gaps; 48 over all 385,967 beats of the ONU load run | `make test-onu-latency TB_TOOL=verilator` and `make load-onu`, onu, Verilator |
+| Load: 16 port-directions at line rate, 16-byte fragments, 1,000,000 cycles | no US stall, no deadline miss | 100.0 % of line rate offered on all 16; 0 deadline misses; no US drop; 1,558,916 blocks issued for 1,558,916 needed, every one recorded for the reuse rule and none used twice | `make load`, default, Verilator, seed 1 |
+| Load, ONU build: both directions at line rate on 16-byte fragments, US in bursts with gaps, 1,000,000 cycles | no receive stall, no deadline miss | DS (receive) 100.0 % of line rate, US (transmit) 89.7 % in bursts separated by up to 24 idle line words, with 435 stretches of one-beat bursts at a packet every two cycles; 0 deadline misses; no DS contract error; 190,314 blocks issued for 190,314 needed, all recorded for the reuse rule | `make load-onu`, onu, Verilator, seed 1 |
+| Pipeline occupancy under load | reported | 39.1 % on each of the 4 pipelines (default); 19.1 % on the ONU's one pipeline | `make load`, `make load-onu`, Verilator |
+| Recovery after 10,000 injected input faults | at least 99 % of ports correct at the next fragment | default: 17,792 of 17,792 probes correct (100 %); onu: 17,649 of 17,649 (100 %); all 10,000 faults injected in each | `make recovery`, `make recovery-onu`, Verilator, seed 7 |
 | DS throughput, one port, long encrypted fragments | one beat a cycle | one beat a cycle, TREADY never low | `make test-top-throughput`, default, simulator |
-| Scrub pass at full load | within the specification's bound, 258 (max(N, 7) + 80) cycles | every port's passes within the bound at intervals 16 and 1, with all 16 port-directions at line rate; port 0 took 4,208 cycles at N = 16 (bound 24,768) and 1,872 at N = 1 (bound 22,446) | `make test-top-ecc_scrub_rate`, default, simulator |
-| Clock, slow corner (ASAP7 RVT, SS), synthesis | 533 MHz (1.876 ns) | met with 92 ps to spare by the synthesis estimate of the layout; 1,296,013 cells, 325,924 registers, 104 macros (as in release 1.0) | `make synth`, default |
-| Layout at 533 MHz per unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | not met on this release's RTL: 7 of 8 units meet every criterion (worst setup slack 225.33 ps at WC, worst hold slack 4.88 ps at WC, hold buffers at most 2.1 % of a unit's cells), and port control left 3 router DRC violations (1 short) at a register file's pin edge; port control met every criterion on the RTL before the last key store change (setup 196.05 ps, hold 13.27 ps at BC) (doc/microarchitecture.rst, Layout) | `make pnr`, layout, per unit |
-| Layout at 533 MHz, whole build | reported | not met: this release's RTL left 6 router DRC violations (2 shorts) at the pin edges of two register files, so the flow refused extraction and there is no signed-off slack; the best run, before key store protection, left 3, with setup slack 160.48 ps at WC, hold slack 13.72 ps at BC and 2,174 hold buffers in 351,297 cells | `make pnr-whole`, layout |
-| Equivalence of the routed netlists | proved | every unit run that reached a routed netlist proved equal to its RTL, each in under a minute (port control on the RTL before its last key store change); the whole build before key store protection in about 2.5 minutes; this release's whole-build and port control runs stopped at extraction and left no routed netlist | `make pnr`, `make pnr-whole`, layout |
-| Gate level, from X | one top-level test passes; control outputs known after reset | synthesized netlist of this release: the random test of `test-top-layout` passes (63,761 checks) and every control output is known after reset (8,350 checks); this release has no routed netlist of the whole build, and the routed netlist before key store protection passed both (63,748 and 8,350 checks) | `make gate`, layout |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover bin | lines 99.3 % (1,962 of 1,976), branches 94.1 % (7,866 of 8,363); 149 of 149 cover bins hit, 9 more marked unreachable with a reason; 23 of 23 cover properties of the RTL hit | `make coverage`, unit tests and smoke and layout in Verilator |
-| Mutants | every one killed, at most two waived | 36 of 38 killed, 2 waived as equivalent (one proved by eqy, one by argument with an assertion) | `make mutants` |
-| Formal proofs | pass | 6 of 6 proved (ordering, credits, reuse-freedom, grants, fail-closed combine, the key store code over every key, row pair and flip pair) | `make formal` |
-| Murphi models | no error within 5 minutes | 5 runs, no error, the longest 3.3 minutes (5.7 million states) | `make model` |
+| Scrub pass at full load | within the specification's bound, 258 (max(N, 7) + 80) cycles | every port's passes within the bound at intervals 16 and 1, with all 16 port-directions at line rate | `make test-top-ecc_scrub_rate`, default, simulator |
+| Clock, slow corner (ASAP7 RVT, SS), synthesis | 533 MHz (1.876 ns) | default: met with 98 ps to spare by the synthesis estimate of the layout, 1,296,727 cells, 325,924 registers, 104 macros; onu: met with 38 ps, 177,108 cells, 43,966 registers, 2 macros | `make synth`, default; `make synth SYNTH_TOP=lve_top_onu`, onu |
+| Layout at 533 MHz per unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | met by all 8 units of the layout build on the RTL of release 1.1 (worst setup slack 153.72 ps at WC, worst hold slack 4.88 ps at WC, hold buffers at most 1.2 % of a unit's cells) and by all 7 units of the ONU build (worst setup 142.11 ps at WC, worst hold 5.93 ps at WC) (doc/microarchitecture.rst, Layout) | `make pnr`, layout; `make pnr-onu`, onu |
+| Layout at 533 MHz, whole layout build | reported | met on the RTL of release 1.1: every net routed, no router DRC violation, setup slack 192.07 ps at WC, hold slack 12.20 ps at BC, 2,886 hold buffers in 396,650 cells | `make pnr-whole`, layout |
+| Equivalence of the routed netlists | proved | every routed netlist of those runs proved equal to its RTL: the 8 layout units and 7 ONU units each in about a minute or less, the whole layout build in about 10 minutes | `make pnr`, `make pnr-whole`, `make pnr-onu` |
+| Gate level, from X | one top-level test passes; control outputs known after reset | synthesized netlist of this release's layout build: the random test of `test-top-layout` passes (63,762 checks) and every control output is known after reset (9,363 checks); the routed netlist of the whole layout build of release 1.1 passed both (63,761 and 8,350 checks) | `make gate`, layout |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover bin | lines 98.5 % (1,970 of 1,999), branches 92.6 % (14,834 of 16,024); 168 of 168 cover bins hit, 9 more marked unreachable with a reason; 26 of 26 cover properties of the RTL hit | `make coverage`, unit tests and smoke, layout and onu in Verilator |
+| Mutants | every one killed, at most two waived | 44 of 46 killed, 2 waived as equivalent, both proved by eqy (10 rows drawn from this release's role lines) | `make mutants`, `make mutant-proofs` |
+| Formal proofs | pass | 7 of 7 jobs proved (ordering, credits, reuse-freedom, grants, fail-closed combine on the OLT and on the ONU build's transmit direction, the key store code over every key, row pair and flip pair) | `make formal` |
+| Link test, OLT and ONU back to back | every payload back unchanged or counted once as the model predicts; no keystream block repeats | 2 seeds pass, about 5,100 keystream blocks checked each, none repeated; the deliberate direction-bit bug on a copy of the RTL is caught (214 repeats) | `make link`, smoke and onu, Verilator |
+| Murphi models | no error within 5 minutes | 5 runs, no error, the longest 3.3 minutes (5.7 million states), on the models as they stand | `make model` |
 
-The Murphi figures come from the models as they stand, which this release
-did not change, and were not rerun for it. The second opinion of the
-simulator was not rerun for this release.
+The Murphi models were not changed or rerun for this release, and they model
+the OLT's roles only. The second opinion of the simulator on the long runs
+was not rerun for this release.
 
 ## Known issues
 
 Each line is a miss, a part not yet built or a weakness we know of.
 
-- `make pnr-whole` fails on the whole layout build. This release's RTL left
-  6 router DRC violations (2 shorts) where the router comes down through a
-  via inside a register file, between its supply strips, to reach a pin, so
-  the flow refused extraction and there is no signed-off slack or routed
-  netlist of the whole build. Two attempts at closure (halos of 2 and 5 um,
-  after the macro track alignment) left 3 at best. The next step is an
-  obstruction over the strip between the register files' pins and their own
-  M4 obstruction (doc/microarchitecture.rst, Layout). `make pnr` fails on
-  the port control unit for the same reason (3 violations on this release's
-  RTL, none on the RTL before its last key store change), and passes on the
-  other seven units.
+- The layout runs of the OLT builds (`make pnr`, `make pnr-whole`) and the
+  gate-level run of the routed whole netlist are on the RTL of release 1.1.
+  This release's role changes touch every unit of the OLT builds, and the
+  layout build was not laid out again. The ONU units were laid out on this
+  release's RTL before the VERSION value changed.
 - The equivalence proof of a netlist takes every x of the reference as a
-  don't-care when the reference writer reports one. In the layout build the
-  only x is the unreachable default of 16 two-way selects, so the proof is
-  sound there (doc/microarchitecture.rst, Layout), but a new x in the RTL
-  would be taken the same way without a trace. A deliberate test fault was
-  found in 15 minutes, against 3 minutes for the proof.
-- On DS, after the sink has held TREADY low, the delay line drains one entry
-  a cycle, including entries of dropped fragments, so the output can run a
-  few cycles behind until a gap in the input. The specification states this
-  as a departure from the plan.
+  don't-care when the reference writer reports one. In the layout and ONU
+  builds the only x is the unreachable default of the FIFO and pending
+  counters' two-way selects, so the proof is sound there
+  (doc/microarchitecture.rst, Layout), but a new x in the RTL would be taken
+  the same way without a trace.
+- On a transmit direction, after the sink has held TREADY low, the delay line
+  drains one entry a cycle, including entries of dropped fragments, so the
+  output can run a few cycles behind until a gap in the input. The
+  specification states this as a departure from the plan.
 - CI runs the top-level tests in the simulator on the default build and in
-  Verilator on the smoke and layout builds only, because the Verilator build
-  of the default testbench takes about ten minutes. The default build runs
-  in Verilator in `make load`, `make recovery` and `TB_TOOL=verilator`.
+  Verilator on the smoke, layout and ONU builds only, because the Verilator
+  build of the default testbench takes several minutes. The default build
+  runs in Verilator in `make load`, `make recovery` and `TB_TOOL=verilator`.
 - The Murphi protocol model never runs US traffic and zeroize together, and
   checks liveness only without both. The pipeline model leaves out frame
   counts that go down after a switch, the broadcast context and a second
-  ONU; a run that includes falling frame counts found a planted forwarding
-  fault but takes more than five minutes (a directed unit test now covers
-  that case).
+  ONU. Neither model includes the ONU's roles, the scrubber, repairs or
+  poisoning; those rules were checked by the unit and top-level tests and by
+  the merge search `dv/unit/port_ctrl/merge_wait.c`, which is run by hand.
 - The burst test changes no frame length in the middle of a frame and
   combines no burst error with a header, descriptor or length fault on the
   same fragment.
@@ -159,10 +176,11 @@ Each line is a miss, a part not yet built or a weakness we know of.
 - Frame counts must stay below 2^48 - 1, where the reuse guard's carry would
   wrap.
 - The check stage and the repair's two empty merge cycles take block 0's
-  slack from 8 cycles to 4, and the worst merge wait of a DS op from 2 cycles
-  to 5 (doc/microarchitecture.rst, key store protection). The load and
-  latency runs meet every deadline at the scrubber's shortest interval with
-  forced repairs, but with half the margin of release 1.0.
+  slack on transmit from 8 cycles to 4, and the worst merge wait of a
+  transmit op from 2 cycles to 5 (doc/microarchitecture.rst, key store
+  protection). The load and latency runs meet every deadline at the
+  scrubber's shortest interval with forced repairs, but with half the margin
+  of release 1.0.
 - A scrub read or repair can wait up to 75 cycles for a merge cycle when
   software issues commands to one port at the bus's full rate with both
   lanes at their contract rate, so the specification states 80 cycles where
@@ -170,21 +188,31 @@ Each line is a miss, a part not yet built or a weakness we know of.
 - The 16 check bits of each key row sit in flops beside the key macro, as
   planned, which adds about 4,100 registers per port (about 145,000 cells in
   the default build).
-- Mutant m35 (the zeroize response select in `lve_port_ctrl`) survives and is
-  waived as equivalent by argument, with an assertion that checks the
-  argument in every run. No eqy or mcy proof was run for it.
-- The Murphi models do not include the scrubber, repairs or poisoning. The
-  repair's read-check-write pass and its merge rules were checked by the
-  port control unit test and, during design, by a search of merge schedules
-  whose script is not kept in the repository, not by a model.
+- The ONU build's key rows have no testbench backdoor, so its top-level key
+  store faults come through ECC_INJECT only, and no ONU top-level test
+  poisons an active slot. The port control unit test poisons and repairs
+  rows 0, 1, 256 and 257 of a one-ONU store.
+- In the ONU load run the US transmit input offers 89.7 % of line rate,
+  because its bursts are separated by idle gaps. US TREADY was never low in
+  that run, so the stretches of one-beat bursts did not meet backpressure
+  there; the port control and intake unit tests cover that case.
+- A command that names a unicast ONU the build lacks is refused by the
+  register block, and port control refuses it again. Port control's check
+  is reached only in its unit test.
+- The reuse-guard proof runs at 2 ONUs only, not at the ONU build's one.
+- The link test runs in Verilator only, and checks the transmit outputs'
+  timing only as no earlier than 48 cycles.
+- The port control unit test reads key store internals by name, so a
+  renamed signal there breaks the test's build, not its checks.
 
 ## Repository
 
 | folder | contents |
 | --- | --- |
-| `rtl/` | the RTL, `lve.f` (synthesis list) and `lve_macros_sim.f` (simulation models of the ASAP7 macros) |
+| `rtl/` | the RTL, `lve.f` (synthesis list, with the ONU build's wrapper `lve_top_onu`) and `lve_macros_sim.f` (simulation models of the ASAP7 macros) |
 | `dv/unit/` | unit testbenches |
 | `dv/tb/`, `dv/model/` | the top-level testbench and its C reference model |
+| `dv/link/` | the link test of an OLT and an ONU back to back |
 | `dv/gate/` | the reset check of a netlist and the kit's cell models it reads |
 | `dv/formal/`, `dv/murphi/`, `dv/mutants/` | proofs, protocol models and the mutant table |
 | `doc/` | specification and notes |
