@@ -1,7 +1,9 @@
 // Proof that lve_reuse_guard never allows a slot and direction to reuse a counter block.
 module lve_reuse_guard_formal
   import lve_pkg::*;
-(
+#(
+    parameter int unsigned ONUS = 2  // 1 for the ONU build's one context
+) (
     input logic                  clk_i,
     input logic                  rst_ni,
     input logic                  read_i,
@@ -23,7 +25,7 @@ module lve_reuse_guard_formal
       role: ROLE_OLT,
       ports: 1,
       pipelines: 1,
-      onus: 2,
+      onus: ONUS,
       cls_rows: 256,
       stash: 8,
       latency: 48,
