@@ -132,7 +132,7 @@ layout and ONU runs that were compared.
 | Gate level, from X | one top-level test passes; control outputs known after reset | synthesized netlist of this release's layout build: the random test of `test-top-layout` passes (63,762 checks) and every control output is known after reset (9,363 checks); the routed netlist of the whole layout build of release 1.1 passed both (63,761 and 8,350 checks) | `make gate`, layout |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover bin | lines 98.5 % (1,970 of 1,999), branches 92.6 % (14,834 of 16,024); 168 of 168 cover bins hit, 9 more marked unreachable with a reason; 26 of 26 cover properties of the RTL hit | `make coverage`, unit tests and smoke, layout and onu in Verilator |
 | Mutants | every one killed, at most two waived | 44 of 46 killed, 2 waived as equivalent, both proved by eqy (10 rows drawn from this release's role lines) | `make mutants`, `make mutant-proofs` |
-| Formal proofs | pass | 7 of 7 jobs proved (ordering, credits, reuse-freedom, grants, fail-closed combine on the OLT and on the ONU build's transmit direction, the key store code over every key, row pair and flip pair) | `make formal` |
+| Formal proofs | pass | 8 of 8 jobs proved (ordering, credits, reuse-freedom at 2 ONUs and at the ONU build's one, grants, fail-closed combine on the OLT and on the ONU build's transmit direction, the key store code over every key, row pair and flip pair) | `make formal` |
 | Link test, OLT and ONU back to back | every payload back unchanged or counted once as the model predicts; no keystream block repeats | 2 seeds pass, about 5,100 keystream blocks checked each, none repeated; the deliberate direction-bit bug on a copy of the RTL is caught (214 repeats) | `make link`, smoke and onu, Verilator |
 | Murphi models | no error within 5 minutes | 5 runs, no error, the longest 3.3 minutes (5.7 million states), on the models as they stand | `make model` |
 
@@ -199,7 +199,6 @@ Each line is a miss, a part not yet built or a weakness we know of.
 - A command that names a unicast ONU the build lacks is refused by the
   register block, and port control refuses it again. Port control's check
   is reached only in its unit test.
-- The reuse-guard proof runs at 2 ONUs only, not at the ONU build's one.
 - The link test runs in Verilator only, and checks the transmit outputs'
   timing only as no earlier than 48 cycles.
 - The port control unit test reads key store internals by name, so a
