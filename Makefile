@@ -53,7 +53,7 @@ PASS_LINE := ^[0-9]+ passed, 0 failed$$
 ci: lint elab formal mutants coverage link test
 
 # LINK TEST
-link: test-link test-link-dirbug
+link: test-link test-link-sim test-link-dirbug
 
 # LINT
 lint:

@@ -262,7 +262,8 @@ generators put DIR_DS into every counter block, a deliberate test bug listed
 in ``dv/link/README.rst``. The copy is built without assertions, because the
 CB generator asserts its own direction bit. The target passes only if the
 link test fails on the copy with a keystream repeat, and it did (214 repeats
-in the run of seed 1). The link test does not run in the simulator.
+in the run of seed 1). ``make test-link-sim`` runs seeds 1 and 2 in the
+simulator, about 3 s each.
 
 Key store faults
 ----------------

@@ -1,15 +1,16 @@
 # LINK TEST
-# An OLT build and the ONU build back to back through a line model, in
-# Verilator. test-link runs it on the RTL at its seeds. test-link-dirbug runs
-# it once on a copy of the RTL with a deliberate bug (README.rst in dv/link)
-# and passes only if the link test fails there with a keystream repeat. The
-# file needs TB_MODEL_SRCS, so it is included after dv/tb/test.mk.
+# An OLT build and the ONU build back to back through a line model.
+# test-link runs it on the RTL at its seeds in Verilator, and test-link-sim
+# the same seeds in the simulator. test-link-dirbug runs it once in Verilator
+# on a copy of the RTL with a deliberate bug (README.rst in dv/link) and
+# passes only if the link test fails there with a keystream repeat. The file
+# needs TB_MODEL_SRCS, so it is included after dv/tb/test.mk.
 BUILD ?= build
 LINK_BUILD := $(BUILD)/link
 LINK_TOP := lve_link_top
 LINK_SEEDS := 1 2
 LINK_DIRBUG_SEED := 1
-LINK_SOURCES := dv/link/link.mk dv/link/link.f dv/link/lve_link_pkg.sv dv/link/lve_link_top.sv dv/tb/lve_tb_if.sv \
+LINK_SOURCES := dv/link/link.mk dv/link/link.f dv/link/tb_link.f dv/link/lve_link_pkg.sv dv/link/lve_link_top.sv dv/tb/lve_tb_if.sv \
 	dv/tb/lve_tb_pkg.sv
 LINK_RTL := $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv)
 LINK_MODEL := $(TB_MODEL_SRCS) dv/model/lve_model.h include/lve_regs.h
@@ -18,7 +19,7 @@ LINK_FLAGS = --binary --timing $(LINK_ASSERT) --x-assign unique --x-initial uniq
 	-j $(or $(NPROC),2) -Wno-fatal -Wno-lint -Wno-style \
 	-MAKEFLAGS "-j $(or $(NPROC),2) OPT_FAST=-O1 OPT_GLOBAL=-O2"
 
-.PHONY: test-link test-link-dirbug
+.PHONY: test-link test-link-sim test-link-dirbug
 
 # $(call LINK_VERILATE,RTL folder)
 define LINK_VERILATE
@@ -46,6 +47,19 @@ test-link: $(LINK_BUILD)/rtl/Vlink
 	  [ $$result = pass ] || grep -E '^(ERROR|%Error|%Fatal)' $$log | head -10; \
 	done; \
 	echo "test-link: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
+# The same runs in the simulator, on the RTL of rtl/.
+test-link-sim: $(TB_MODEL)
+	@mkdir -p $(LINK_BUILD)
+	@passed=0; failed=0; for seed in $(LINK_SEEDS); do \
+	  log=$(LINK_BUILD)/link-sim-$$seed.log; start=$$(date +%s); \
+	  if $(call SIM,dv/link/tb_link.f,$(LINK_TOP),$$seed,$(TB_MODEL),+SEED=$$seed) > $$log 2>&1 \
+	    && grep -Eq '$(PASS_LINE)' $$log; \
+	  then result=pass; passed=$$((passed + 1)); else result=fail; failed=$$((failed + 1)); fi; \
+	  echo "link seed $$seed in the simulator: $$result in $$(( $$(date +%s) - start )) s ($$log)"; \
+	  [ $$result = pass ] || grep -E '^(ERROR|FATAL)' $$log | head -10; \
+	done; \
+	echo "test-link-sim: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 # DELIBERATE TEST BUG
 # The copy's CB generators build every counter block with the DS direction bit.

@@ -85,7 +85,7 @@ The tools that run each step, with their versions, are listed in
 | `make elab` | synthesis reads each build and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | every unit test in the simulator and in Verilator, and the top-level tests in the simulator |
 | `make test-NAME`, `make test-top-NAME`, `make test-onu-NAME` | one unit test, one top-level test, one top-level test on the ONU build (`TB_TOOL=verilator` runs it in Verilator) |
-| `make link` | the link test of an OLT and an ONU back to back (`test-link`), and its run on a copy of the RTL with a deliberate direction-bit bug (`test-link-dirbug`), in Verilator |
+| `make link` | the link test of an OLT and an ONU back to back in Verilator (`test-link`) and in the simulator (`test-link-sim`), and its run on a copy of the RTL with a deliberate direction-bit bug (`test-link-dirbug`) |
 | `make formal` | the SymbiYosys proofs in `dv/formal` |
 | `make mutants` | the mutant table in `dv/mutants` against its tests |
 | `make mutant-proofs` | the eqy proofs of the waived mutants (outside CI) |
@@ -133,7 +133,7 @@ layout and ONU runs that were compared.
 | Line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover bin | lines 98.5 % (1,970 of 1,999), branches 92.6 % (14,834 of 16,024); 168 of 168 cover bins hit, 9 more marked unreachable with a reason; 26 of 26 cover properties of the RTL hit | `make coverage`, unit tests and smoke, layout and onu in Verilator |
 | Mutants | every one killed, at most two waived | 44 of 46 killed, 2 waived as equivalent, both proved by eqy (10 rows drawn from this release's role lines) | `make mutants`, `make mutant-proofs` |
 | Formal proofs | pass | 8 of 8 jobs proved (ordering, credits, reuse-freedom at 2 ONUs and at the ONU build's one, grants, fail-closed combine on the OLT and on the ONU build's transmit direction, the key store code over every key, row pair and flip pair) | `make formal` |
-| Link test, OLT and ONU back to back | every payload back unchanged or counted once as the model predicts; no keystream block repeats | 2 seeds pass, about 5,100 keystream blocks checked each, none repeated; the deliberate direction-bit bug on a copy of the RTL is caught (214 repeats) | `make link`, smoke and onu, Verilator |
+| Link test, OLT and ONU back to back | every payload back unchanged or counted once as the model predicts; no keystream block repeats | 2 seeds pass in Verilator and in the simulator, about 5,100 keystream blocks checked in each run, none repeated; the deliberate direction-bit bug on a copy of the RTL is caught (214 repeats) | `make link`, smoke and onu |
 | Murphi models | no error within 5 minutes | 5 runs, no error, the longest 3.3 minutes (5.7 million states), on the models as they stand | `make model` |
 
 The Murphi models were not changed or rerun for this release, and they model
@@ -199,8 +199,8 @@ Each line is a miss, a part not yet built or a weakness we know of.
 - A command that names a unicast ONU the build lacks is refused by the
   register block, and port control refuses it again. Port control's check
   is reached only in its unit test.
-- The link test runs in Verilator only, and checks the transmit outputs'
-  timing only as no earlier than 48 cycles.
+- The link test checks the transmit outputs' timing only as no earlier than
+  48 cycles.
 - The port control unit test reads key store internals by name, so a
   renamed signal there breaks the test's build, not its checks.
 
