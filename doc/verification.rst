@@ -195,12 +195,18 @@ bursts        every burst fault kind on US, all dropped; every second foreign bu
               or unknown port ID
 ecc_flips     injected single flips in the idle slots of ONU 0 and of the broadcast
               context, followed by a switch to them, and an injected double flip in
-              an idle slot, which the scrubber poisons
+              an idle slot, which the scrubber poisons. Before them, backdoor single
+              flips in both active rows, and in every second round a split pair in
+              the active broadcast row. The OLT rounds need six ONUs and do not run
+ecc_poison    as on the OLT, with ONU 0 as both the poisoned context and the switch
+              target, whose old slot has taken a load after grace
 bcast_rekeys  three broadcast rekeys in a row, as on the OLT
 ============  ==========================================================================
 
-The ONU build's key rows have no testbench backdoor, so its key store faults
-come through ECC_INJECT, and no ONU test poisons an active slot.
+The ONU build has the key store backdoor on its rows 0, 1, 256 and 257, so
+``latency`` and ``load`` force repairs by single flips there as on the OLT,
+and ``ecc_poison`` poisons the active slots of ONU 0 and of the broadcast
+context.
 
 ``table_full`` inserts random port IDs on one port until all 2,056 entries are
 taken, which needs 3,000 to 4,000 inserts, and then reads back every entry.
@@ -275,7 +281,11 @@ generate loop over the ports. The environment's ``key_flip`` task names a
 port, a row and up to two positions, and the flip lands at the next falling
 clock edge, between two RAM accesses. The model hears of it through
 ``lve_model_key_flip`` at the rising edge after. The netlist build has no
-backdoor.
+backdoor. In the ONU build the key store is
+``dut.u_top.g_port[p].u_port_ctrl.u_key_store``, the key columns of rows 0
+and 1 are held in ``u_key_ram.g_flops.mem_q[r]``, and the check columns and
+broadcast rows are named as below. A flip into a row that the build does not
+hold stops the run.
 
 =========  ==========  ===============================================================================
 rows       positions   hierarchical name under ``dut.g_port[p].u_port_ctrl.u_key_store``

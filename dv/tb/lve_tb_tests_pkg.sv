@@ -1789,15 +1789,31 @@ package lve_tb_tests_pkg;
       end
     endtask
 
-    // Without a backdoor every flip comes through ECC_INJECT. An even round loads the idle
-    // slots of ONU 0 and of the broadcast context with one flip each and switches to them, so
-    // that traffic and the scrubber read corrected keys. An odd round loads the idle slot of
-    // ONU 0 with two flips in one half, which the scrubber poisons, then loads it clean.
+    // The rounds above need six ONUs and a row of an ONU without keys, so a build with one
+    // context takes the injected rounds below.
+    function bit shuffled_rounds();
+      return env.backdoor && env.onus_used >= 6;
+    endfunction
+
+    // Rounds for one context, with the flips into the idle slots through ECC_INJECT. An even
+    // round loads the idle slots of ONU 0 and of the broadcast context with one flip each and
+    // switches to them, so that traffic and the scrubber read corrected keys. An odd round loads
+    // the idle slot of ONU 0 with two flips in one half, which the scrubber poisons, then loads
+    // it clean. With a backdoor the active rows take single flips first, and in an odd round
+    // the broadcast row a split pair.
     task injected_round(int port, int number);
       int h = (port + number) % 2;
       int contexts[2] = '{0, BCAST_CONTEXT};
-      longint unsigned frame = env.next_switch_frame(port, 2);
+      longint unsigned frame;
       int result, first, second;
+      if (env.backdoor) begin
+        int bcast_row = row_of(BCAST_CONTEXT, ds_slot(port, BCAST_CONTEXT));
+        flip_one(port, row_of(0, ds_slot(port, 0)), h);
+        if (number % 2 == 0) flip_one(port, bcast_row, 1 - h);
+        else flip_two(port, bcast_row, 2);
+      end
+
+      frame = env.next_switch_frame(port, 2);
       if (number % 2 == 0) begin
         foreach (contexts[index]) begin
           int slot = 1 - ds_slot(port, contexts[index]);
@@ -1867,11 +1883,11 @@ package lve_tb_tests_pkg;
         end
         dropped.push_back((env.policy & key_bit) != 0);
         for (int port = 0; port < env.ports; port++)
-          if (env.backdoor) round(port, number, onus[port]);
+          if (shuffled_rounds()) round(port, number, onus[port]);
           else injected_round(port, number);
         wait_cycles(cycles / 2);
         env.ecc_settle();
-        if (env.backdoor)
+        if (shuffled_rounds())
           for (int port = 0; port < env.ports; port++) check_poisoned(port, number, onus[port]);
 
         // the interrupt bits must come back with the next round's events
@@ -1883,7 +1899,7 @@ package lve_tb_tests_pkg;
       finish();
 
       // the poisoned active slots meet both settings of the key class
-      if (env.backdoor) foreach (key_errors[number]) begin
+      if (shuffled_rounds()) foreach (key_errors[number]) begin
         string setting = dropped[number] ? "dropped" : "flagged";
         lve_log::check(key_errors[number] > 0,
                        $sformatf("US key errors in round %0d, %s", number, setting), "some",
@@ -2002,6 +2018,8 @@ package lve_tb_tests_pkg;
       longint unsigned earlier[MAX_PORTS];
       int result;
 
+      // With one context the target is the ONU poisoned above, whose old slot took a load after
+      // grace.
       for (int port = 0; port < env.ports; port++) begin
         do target_onu[port] = $urandom_range(env.onus_used - 1);
         while (target_onu[port] == onu[port] && env.onus_used > 1);
@@ -2045,6 +2063,7 @@ package lve_tb_tests_pkg;
       env.ecc_control(1'b1, $urandom_range(12, 4));
       set_framers(PACE_FULL, 1, 300, 5, 20);
       for (int pd = 0; pd < 2 * env.ports; pd += 2) env.framers[pd].bcast_percent = 15;
+      set_foreign(5);
       set_sinks(SINK_RANDOM, 85);
       fork
         watch_keys();

@@ -112,24 +112,33 @@ module lve_tb_top;
 
   // KEY STORE BACKDOOR
   // A request from the testbench inverts the masked stored positions of one row at the falling
-  // edge, between two RAM accesses. The netlist has no hierarchy to reach into, and the ONU
-  // build's key rows are reached through ECC_INJECT only.
-`ifdef LVE_NETLIST
-`elsif LVE_CFG_ONU
+  // edge, between two RAM accesses. The netlist has no hierarchy to reach into. The ONU build
+  // holds its two unicast rows in flops, and a request for a row that the build does not hold
+  // stops the run.
+`ifndef LVE_NETLIST
+`ifdef LVE_CFG_ONU
+`define LVE_TB_KEY_STORE dut.u_top.g_port[port].u_port_ctrl.u_key_store
+`define LVE_TB_KEY_ROW `LVE_TB_KEY_STORE.u_key_ram.g_flops.mem_q
 `else
 `define LVE_TB_KEY_STORE dut.g_port[port].u_port_ctrl.u_key_store
 `define LVE_TB_KEY_ROW `LVE_TB_KEY_STORE.u_key_ram.g_macros.g_rows[0].g_columns[0].g_256x128.u_macro.mem
+`endif
 `define LVE_TB_CHECK_ROW `LVE_TB_KEY_STORE.u_check_ram.g_flops.mem_q
+  localparam int unsigned UNICAST_ROWS = 2 * CFG.onus;
+
   for (genvar port = 0; port < P; port++) begin : g_backdoor
     always @(negedge clk) begin
       if (ctl.flip_request && ctl.flip_port == port) begin
-        if (ctl.flip_row < ECC_BCAST_ROW) begin
+        if (ctl.flip_row < UNICAST_ROWS) begin
           `LVE_TB_KEY_ROW[ctl.flip_row] = `LVE_TB_KEY_ROW[ctl.flip_row] ^ ctl.flip_mask[KEY_W-1:0];
           `LVE_TB_CHECK_ROW[ctl.flip_row] =
               `LVE_TB_CHECK_ROW[ctl.flip_row] ^ ctl.flip_mask[ECC_CODE_W-1:KEY_W];
-        end else begin
+        end else if (ctl.flip_row >= ECC_BCAST_ROW && ctl.flip_row < ECC_ROWS) begin
           `LVE_TB_KEY_STORE.bcast_code_q[ctl.flip_row - ECC_BCAST_ROW] =
               `LVE_TB_KEY_STORE.bcast_code_q[ctl.flip_row - ECC_BCAST_ROW] ^ ctl.flip_mask;
+        end else begin
+          $fatal(1, "seed=%0d backdoor flip into row %0d of port %0d, absent from this build",
+                 lve_log::seed, ctl.flip_row, port);
         end
         ctl.flip_request = 1'b0;
       end
@@ -171,8 +180,6 @@ module lve_tb_top;
     env.cls_rows = CFG.cls_rows;
     env.stash = CFG.stash;
 `ifdef LVE_NETLIST
-    env.backdoor = 1'b0;
-`elsif LVE_CFG_ONU
     env.backdoor = 1'b0;
 `endif
     test = lve_test_factory(name, env);

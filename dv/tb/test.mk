@@ -44,7 +44,7 @@ TB_SEEDS_bcast_rekeys := 1 2
 
 # The ONU build runs the tests whose rules apply to it, at the same seeds.
 TB_ONU_TESTS := smoke random latency backpressure errors reset load recovery contract lost_mark \
-	us_drop bursts ecc_flips bcast_rekeys
+	us_drop bursts ecc_flips ecc_poison bcast_rekeys
 
 .PHONY: test-model test-top test-top-smoke test-top-random test-top-layout test-top-latency \
 	test-top-backpressure test-top-errors test-top-reset test-top-load test-top-hold_short \

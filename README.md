@@ -188,10 +188,12 @@ Each line is a miss, a part not yet built or a weakness we know of.
 - The 16 check bits of each key row sit in flops beside the key macro, as
   planned, which adds about 4,100 registers per port (about 145,000 cells in
   the default build).
-- The ONU build's key rows have no testbench backdoor, so its top-level key
-  store faults come through ECC_INJECT only, and no ONU top-level test
-  poisons an active slot. The port control unit test poisons and repairs
-  rows 0, 1, 256 and 257 of a one-ONU store.
+- The ONU build's top-level tests reach rows 0, 1, 256 and 257 through the
+  testbench backdoor, and `ecc_poison` poisons the active slots of ONU 0 and
+  of the broadcast context, but the ONU's `ecc_flips` runs only the backdoor
+  cases that fit one context (the OLT rounds need six ONUs). The port
+  control unit test poisons and repairs rows 0, 1, 256 and 257 of a one-ONU
+  store.
 - In the ONU load run the US transmit input offers 89.7 % of line rate,
   because its bursts are separated by idle gaps. US TREADY was never low in
   that run, so the stretches of one-beat bursts did not meet backpressure
