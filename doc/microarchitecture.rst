@@ -793,7 +793,7 @@ every pin is reached on M4 from outside the macro. The blockage is added
 before the global route, so that pin access sees it. It closes both kinds,
 so the register files are still placed by the macro placer. The first run
 of the port control unit with the blockage had no marker. A scan of the
-routed DEF of every run in the table below found no V4 cut inside a blocked
+routed DEF of every run on release 1.1 found no V4 cut inside a blocked
 strip (6 register files in port control, 2 in combine and 16 in the whole
 build).
 
@@ -835,42 +835,44 @@ nine register-to-macro misses of up to 5 ps, so the flow keeps the default
 tree.
 
 With both changes the port control unit had no hold miss at BC before the
-repair. The buffers that remain pad the ends that meet hold by less than the
-5 ps margin, or miss at WC, and at most 1.2 % of a run's cells are hold
-buffers (0.7 % in the whole build). Only the AES pipeline and the whole
-build had misses at BC before the repair.
+repair on release 1.1, and 22 of at most -1.26 ps on release 1.2. The
+buffers that remain pad the ends that meet hold by less than the 5 ps
+margin, or miss at WC, and at most 1.7 % of a run's cells are hold buffers
+(0.5 % in the whole build). The misses at BC before the repair on release
+1.2:
 
 ============  ========================  =====  ==========
 run           kind                      count  worst (ps)
 ============  ========================  =====  ==========
+port_ctrl     register to output        22     -1.26
 aes_pipe      input to register         97     -4.76
-whole         register to macro         78     -12.80
+whole         input to register         42     -4.87
+whole         register to macro         10     -4.25
 ============  ========================  =====  ==========
 
 Results
 ~~~~~~~
 
-All runs are on the RTL of release 1.1 (VERSION 0x00010100), before the
-build roles were added. The unit rows come from one ``make pnr``, the whole
-row from ``make pnr-whole``. Slack is after
-extraction of the routed layout, in ps, the worst at each corner. Total
+The unit rows come from one ``make pnr`` and the whole row from ``make
+pnr-whole``, both on the RTL of release 1.2 (with the build roles). Slack is
+after extraction of the routed layout, in ps, the worst at each corner. Total
 negative slack is 0 in every run, and every net is routed. Wall time is that
-of the flow alone, with 3 threads on a shared machine, and varies with its
-load.
+of the flow alone, with 4 threads, while the two targets and two Verilator
+runs shared the machine.
 
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
 run         cells    macros  setup WC  hold WC  setup BC  hold BC  DRC   hold  core area    wall
                                                                          bufs  (um^2)       (s)
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
-intake      3,278    0       225.33    4.88     860.27    7.39     0     22    1,006.5      70
-port_ctrl   43,552   11      153.72    15.95    833.87    12.39    0     380   29,720.0     257
-cb_gen      17,041   0       263.20    42.69    1,056.71  15.73    0     45    5,884.0      221
-ks_sched    12,020   0       451.18    21.29    963.70    10.91    0     66    3,442.3      253
-aes_pipe    47,167   0       338.00    19.28    1,109.29  10.49    0     531   16,062.5     499
-combine     34,711   2       658.93    29.87    1,079.39  16.76    0     8     13,068.6     244
-err_stats   22,899   0       233.43    26.22    866.94    16.55    0     30    9,249.4      318
-regs        5,556    0       227.37    15.50    729.78    11.55    0     34    1,737.9      99
-whole       396,650  26      192.07    14.90    697.15    12.20    0     2886  171,165.1    1849
+intake      3,279    0       218.01    5.32     864.80    7.66     0     21    1,006.5      51
+port_ctrl   43,694   11      209.55    19.91    838.72    11.16    0     714   29,720.0     144
+cb_gen      17,041   0       263.20    42.69    1,056.71  15.73    0     45    5,884.0      59
+ks_sched    12,002   0       439.34    23.05    951.21    12.15    0     44    3,442.3      65
+aes_pipe    47,167   0       338.00    19.28    1,109.29  10.49    0     531   16,062.5     94
+combine     34,711   2       658.93    29.87    1,079.39  16.76    0     8     13,068.6     86
+err_stats   22,899   0       233.43    26.22    866.94    16.55    0     30    9,249.4      98
+regs        5,565    0       223.76    16.99    747.92    11.96    0     66    1,735.6      54
+whole       398,005  26      186.85    17.05    719.47    12.58    0     1993  171,165.1    594
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
 
 Every run meets every criterion, and the layout check passed on all 8 units
@@ -878,26 +880,34 @@ and on the whole build. The statistics unit holds the 49 clock gates of the
 layout build, which the flow and the equivalence check take with no setting
 of their own.
 
-The whole build synthesized to 372,020 cells (met with 54 ps by the
-synthesis estimate). Before the hold repair it had 78 hold misses at BC, all
-register to macro, the worst -12.80 ps. The repair added 2,886 hold buffers,
-0.7 % of its cells. Of the units only the AES pipeline had misses at BC
-before the repair (97, input to register, the worst -4.76 ps), and no unit
-needed more than 1.2 % of its cells as hold buffers.
+The whole build synthesized to 372,898 cells (met with 85 ps by the
+synthesis estimate). Before the hold repair it had 52 hold misses at BC (42
+input to register, 10 register to macro), the worst -4.87 ps, and the repair
+added 1,993 hold buffers, 0.5 % of its cells. Of the units, port control had
+22 misses at BC before the repair (register to output, the worst -1.26 ps)
+and the AES pipeline 97 (input to register, -4.76 ps), and no unit needed
+more than 1.7 % of its cells as hold buffers.
 
 ``make gate`` with ``GATE_NETLIST`` set to the routed netlist of the whole
 build passed both runs: the random test of ``test-top-layout`` (seed 3,
-63,761 checks, 124 s) and the reset check (8,350 checks, 26 s).
+63,762 checks, 19 s) and the reset check (9,363 checks, 3 s).
 
+The same targets on the RTL of release 1.1, with the blockage, also met every
+criterion: the whole build with 396,650 cells, setup slack 192.07 ps at WC,
+hold slack 12.20 ps at BC and 2,886 hold buffers, the units with at worst
+153.72 ps of setup slack (port control) and 4.88 ps of hold slack (intake),
+both at WC. Its routed whole netlist passed ``make gate`` with 63,761 and
+8,350 checks.
 
 Equivalence of the routed netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The equivalence check proved every routed netlist of these runs equal to
-its RTL, the macros compared at their pins. Each unit took at most a minute
-(11 macros in port control, 2 in combine). The whole build, with its 26
-macros, took about 10 minutes on the loaded machine (``make pnr`` and
-``make pnr-whole``, which run the check after the flow).
+The equivalence check proved every routed netlist of the layout build equal
+to its RTL, the macros compared at their pins, on the RTL of release 1.2 and
+of release 1.1. Each unit took at most a minute (11 macros in port control,
+2 in combine), and the whole build, with its 26 macros, about 3 minutes on
+release 1.2 and about 10 on release 1.1, when the machine was more loaded
+(``make pnr`` and ``make pnr-whole``, which run the check after the flow).
 
 The reference of the layout build holds one constant x, which the reference
 writer reports as ``x Const in lve_top_layout``, and the job then takes every

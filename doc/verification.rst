@@ -468,18 +468,18 @@ The last runs:
 
 ============  ================================  =================================
 check         synthesized netlist, this         routed netlist of the whole
-              release                           build, release 1.1
+              release                           build, this release
 ============  ================================  =================================
-equivalence   not run                           proved in about 10 minutes
-random test   pass, 63,762 checks, 18 s         pass, 63,761 checks, 124 s
-reset check   pass, 9,363 checks                pass, 8,350 checks
+equivalence   not run                           proved in about 3 minutes
+random test   pass, 63,762 checks, 18 s         pass, 63,762 checks, 19 s
+reset check   pass, 9,363 checks                pass, 9,363 checks
 ============  ================================  =================================
 
 The reset check of this release also checks the two new TREADY ports
 (``s_us_tready_o`` low in reset and known after it), which is where its extra
-checks come from. The routed netlists of every unit run of the layout build
-(release 1.1) and of the ONU build (this release) were each proved equal to
-their RTL. The layout build of this release was not laid out again.
+checks come from. The routed netlist of release 1.1 passed with 63,761 and
+8,350 checks. The routed netlists of every unit run of the layout build and
+of the ONU build were each proved equal to their RTL.
 
 Before the output TLAST of the combine unit was reset, the reset check failed
 on both netlists and on the RTL, with ``m_ds_tlast_o`` and ``m_us_tlast_o``

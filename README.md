@@ -109,27 +109,23 @@ A clean clone with an empty HOME passed `.ci/run` in 23 minutes 0 seconds on
 Targets are the requirements'. Each figure names the make target and the
 build that measured it (default: 8 ports and 4 pipelines, layout: 2 and 2,
 smoke: 1 and 1, all OLT; onu: the ONU build). Figures are on this release's
-RTL unless the row says otherwise. The Verilator runs of latency, load and
-recovery on both builds ran before the VERSION register took its value of
-this release, which is the only RTL change since. The testbench has since
-changed in form only (shared APB helpers), with unchanged logs on the smoke,
-layout and ONU runs that were compared.
+RTL unless the row says otherwise.
 
 | figure | target | measured | make target, build |
 | --- | --- | --- | --- |
 | Latency, unbackpressured beats | 48 cycles, no variation | 48 min, 48 max over 34,739 beats; 48 over all 3,169,075 beats of the load run; both with the scrubber at its shortest interval and repairs forced by single flips | `make test-top-latency TB_TOOL=verilator` and `make load`, default, Verilator |
-| Latency, ONU build, both directions | 48 cycles, no variation | 48 min, 48 max over 2,247 beats, with US bursts after idle gaps; 48 over all 385,967 beats of the ONU load run | `make test-onu-latency TB_TOOL=verilator` and `make load-onu`, onu, Verilator |
+| Latency, ONU build, both directions | 48 cycles, no variation | 48 min, 48 max over 1,782 beats, with US bursts after idle gaps; 48 over all 384,568 beats of the ONU load run; both with repairs forced by single flips | `make test-onu-latency TB_TOOL=verilator` and `make load-onu`, onu, Verilator |
 | Load: 16 port-directions at line rate, 16-byte fragments, 1,000,000 cycles | no US stall, no deadline miss | 100.0 % of line rate offered on all 16; 0 deadline misses; no US drop; 1,558,916 blocks issued for 1,558,916 needed, every one recorded for the reuse rule and none used twice | `make load`, default, Verilator, seed 1 |
-| Load, ONU build: both directions at line rate on 16-byte fragments, US in bursts with gaps, 1,000,000 cycles | no receive stall, no deadline miss | DS (receive) 100.0 % of line rate, US (transmit) 89.7 % in bursts separated by up to 24 idle line words, with 435 stretches of one-beat bursts at a packet every two cycles; 0 deadline misses; no DS contract error; 190,314 blocks issued for 190,314 needed, all recorded for the reuse rule | `make load-onu`, onu, Verilator, seed 1 |
+| Load, ONU build: both directions at line rate on 16-byte fragments, US in bursts with gaps, 1,000,000 cycles | no receive stall, no deadline miss | DS (receive) 100.0 % of line rate, US (transmit) 89.5 % in bursts separated by up to 24 idle line words, with 409 stretches of one-beat bursts at a packet every two cycles; 0 deadline misses; no DS contract error; 189,589 blocks issued for 189,589 needed, all recorded for the reuse rule | `make load-onu`, onu, Verilator, seed 1 |
 | Pipeline occupancy under load | reported | 39.1 % on each of the 4 pipelines (default); 19.1 % on the ONU's one pipeline | `make load`, `make load-onu`, Verilator |
 | Recovery after 10,000 injected input faults | at least 99 % of ports correct at the next fragment | default: 17,792 of 17,792 probes correct (100 %); onu: 17,649 of 17,649 (100 %); all 10,000 faults injected in each | `make recovery`, `make recovery-onu`, Verilator, seed 7 |
 | DS throughput, one port, long encrypted fragments | one beat a cycle | one beat a cycle, TREADY never low | `make test-top-throughput`, default, simulator |
 | Scrub pass at full load | within the specification's bound, 258 (max(N, 7) + 80) cycles | every port's passes within the bound at intervals 16 and 1, with all 16 port-directions at line rate | `make test-top-ecc_scrub_rate`, default, simulator |
 | Clock, slow corner (ASAP7 RVT, SS), synthesis | 533 MHz (1.876 ns) | default: met with 98 ps to spare by the synthesis estimate of the layout, 1,296,727 cells, 325,924 registers, 104 macros; onu: met with 38 ps, 177,108 cells, 43,966 registers, 2 macros | `make synth`, default; `make synth SYNTH_TOP=lve_top_onu`, onu |
-| Layout at 533 MHz per unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | met by all 8 units of the layout build on the RTL of release 1.1 (worst setup slack 153.72 ps at WC, worst hold slack 4.88 ps at WC, hold buffers at most 1.2 % of a unit's cells) and by all 7 units of the ONU build (worst setup 142.11 ps at WC, worst hold 5.93 ps at WC) (doc/microarchitecture.rst, Layout) | `make pnr`, layout; `make pnr-onu`, onu |
-| Layout at 533 MHz, whole layout build | reported | met on the RTL of release 1.1: every net routed, no router DRC violation, setup slack 192.07 ps at WC, hold slack 12.20 ps at BC, 2,886 hold buffers in 396,650 cells | `make pnr-whole`, layout |
-| Equivalence of the routed netlists | proved | every routed netlist of those runs proved equal to its RTL: the 8 layout units and 7 ONU units each in about a minute or less, the whole layout build in about 10 minutes | `make pnr`, `make pnr-whole`, `make pnr-onu` |
-| Gate level, from X | one top-level test passes; control outputs known after reset | synthesized netlist of this release's layout build: the random test of `test-top-layout` passes (63,762 checks) and every control output is known after reset (9,363 checks); the routed netlist of the whole layout build of release 1.1 passed both (63,761 and 8,350 checks) | `make gate`, layout |
+| Layout at 533 MHz per unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | met by all 8 units of the layout build (worst setup slack 209.55 ps at WC in port control, worst hold slack 5.32 ps at WC in the intake, hold buffers at most 1.7 % of a unit's cells) and by all 7 units of the ONU build (worst setup 142.11 ps at WC, worst hold 5.93 ps at WC) (doc/microarchitecture.rst, Layout) | `make pnr`, layout; `make pnr-onu`, onu |
+| Layout at 533 MHz, whole layout build | reported | met: every net routed, no router DRC violation, setup slack 186.85 ps at WC, hold slack 12.58 ps at BC, 1,993 hold buffers in 398,005 cells, 26 macros | `make pnr-whole`, layout |
+| Equivalence of the routed netlists | proved | every routed netlist of those runs proved equal to its RTL: the 8 layout units and 7 ONU units each in about a minute or less, the whole layout build in about 3 minutes | `make pnr`, `make pnr-whole`, `make pnr-onu` |
+| Gate level, from X | one top-level test passes; control outputs known after reset | synthesized and routed netlists of the whole layout build: the random test of `test-top-layout` passes on both (63,762 checks each) and every control output is known after reset (9,363 checks each) | `make gate`, layout |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover bin | lines 98.5 % (1,970 of 1,999), branches 92.6 % (14,834 of 16,024); 168 of 168 cover bins hit, 9 more marked unreachable with a reason; 26 of 26 cover properties of the RTL hit | `make coverage`, unit tests and smoke, layout and onu in Verilator |
 | Mutants | every one killed, at most two waived | 44 of 46 killed, 2 waived as equivalent, both proved by eqy (10 rows drawn from this release's role lines) | `make mutants`, `make mutant-proofs` |
 | Formal proofs | pass | 8 of 8 jobs proved (ordering, credits, reuse-freedom at 2 ONUs and at the ONU build's one, grants, fail-closed combine on the OLT and on the ONU build's transmit direction, the key store code over every key, row pair and flip pair) | `make formal` |
@@ -144,11 +140,8 @@ was not rerun for this release.
 
 Each line is a miss, a part not yet built or a weakness we know of.
 
-- The layout runs of the OLT builds (`make pnr`, `make pnr-whole`) and the
-  gate-level run of the routed whole netlist are on the RTL of release 1.1.
-  This release's role changes touch every unit of the OLT builds, and the
-  layout build was not laid out again. The ONU units were laid out on this
-  release's RTL before the VERSION value changed.
+- The ONU units were laid out on this release's RTL before the VERSION
+  value changed, which alters one constant of the register block.
 - The equivalence proof of a netlist takes every x of the reference as a
   don't-care when the reference writer reports one. In the layout and ONU
   builds the only x is the unreachable default of the FIFO and pending
