@@ -100,9 +100,9 @@ The tools that run each step, with their versions, are listed in
 | `make eq-layout`, `make gate` | the equivalence check of an existing layout netlist, and its gate-level runs from X (outside CI) |
 | `make ecc_long` | the key store flip test for twelve rounds at two more seeds, in Verilator on the default build (outside CI) |
 
-A clean clone with an empty HOME passed `.ci/run` in 23 minutes 0 seconds on
-8 cores with nothing else running (`test`: 125 passed, 0 failed; `make link`:
-3 passed).
+A clean clone with an empty HOME passed `.ci/run` in 27 minutes 31 seconds
+on 8 cores with nothing else running (`test`: 126 passed, 0 failed; `make
+link`: 5 passed).
 
 ## Measured results
 
@@ -126,7 +126,7 @@ RTL unless the row says otherwise.
 | Layout at 533 MHz, whole layout build | reported | met: every net routed, no router DRC violation, setup slack 186.85 ps at WC, hold slack 12.58 ps at BC, 1,993 hold buffers in 398,005 cells, 26 macros | `make pnr-whole`, layout |
 | Equivalence of the routed netlists | proved | every routed netlist of those runs proved equal to its RTL: the 8 layout units and 7 ONU units each in about a minute or less, the whole layout build in about 3 minutes | `make pnr`, `make pnr-whole`, `make pnr-onu` |
 | Gate level, from X | one top-level test passes; control outputs known after reset | synthesized and routed netlists of the whole layout build: the random test of `test-top-layout` passes on both (63,762 checks each) and every control output is known after reset (9,363 checks each) | `make gate`, layout |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover bin | lines 98.5 % (1,970 of 1,999), branches 92.6 % (14,834 of 16,024); 168 of 168 cover bins hit, 9 more marked unreachable with a reason; 26 of 26 cover properties of the RTL hit | `make coverage`, unit tests and smoke, layout and onu in Verilator |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover bin | lines 98.5 % (1,970 of 1,999), branches 92.8 % (14,870 of 16,024); 168 of 168 cover bins hit, 9 more marked unreachable with a reason; 26 of 26 cover properties of the RTL hit | `make coverage`, unit tests and smoke, layout and onu in Verilator |
 | Mutants | every one killed, at most two waived | 44 of 46 killed, 2 waived as equivalent, both proved by eqy (10 rows drawn from this release's role lines) | `make mutants`, `make mutant-proofs` |
 | Formal proofs | pass | 8 of 8 jobs proved (ordering, credits, reuse-freedom at 2 ONUs and at the ONU build's one, grants, fail-closed combine on the OLT and on the ONU build's transmit direction, the key store code over every key, row pair and flip pair) | `make formal` |
 | Link test, OLT and ONU back to back | every payload back unchanged or counted once as the model predicts; no keystream block repeats | 2 seeds pass in Verilator and in the simulator, about 5,100 keystream blocks checked in each run, none repeated; the deliberate direction-bit bug on a copy of the RTL is caught (214 repeats) | `make link`, smoke and onu |
