@@ -27,3 +27,4 @@ lve_selftest.sv
 lve_switch_sched.sv
 lve_top.sv
 lve_top_onu.sv
+lve_top_25g.sv

@@ -43,7 +43,6 @@ module lve_combine #(
   localparam int unsigned RING_COUNT_W = $clog2(RING_DEPTH + 1);
   localparam int unsigned RECORD_PTR_W = $clog2(RECORDS);
   localparam int unsigned BEAT_W = $bits(beat_t);
-  localparam int unsigned DESC_HEAD_W = TUSER_W - 8;  // descriptor without its tail
   localparam int unsigned HALF_W = BLOCK_W / 2;
 
   // The read stage and the output register take two of the cycles inside.
@@ -405,7 +404,7 @@ module lve_combine #(
       if (!fragment) begin
         m_tdata_o      <= '0;
         m_tkeep_o      <= '0;
-        m_tuser_o.bits <= beat.data;
+        m_tuser_o.bits <= TUSER_W'(beat.data);
       end else if (emit_null) begin
         m_tdata_o      <= '0;
         m_tkeep_o      <= '0;

@@ -244,7 +244,7 @@ module lve_intake
           if ((TX || ready_i) && mark_room) begin
             beat_valid_d = 1'b1;
             beat_d       = '0;
-            beat_d.data  = s_tuser_i.bits;
+            beat_d.data  = DATA_W'(s_tuser_i.bits);
             beat_d.first = 1'b1;
             beat_d.last  = 1'b1;
             beat_d.mark  = 1'b1;

@@ -12,6 +12,7 @@ package lve_pkg;
     lve_role_e   role;
     int unsigned ports;           // PON ports, each with DS and US
     int unsigned pipelines;       // AES-128 pipelines
+    int unsigned beat_bytes;      // stream beat width, 8 or 16 bytes
     int unsigned onus;            // unicast key pairs per port
     int unsigned cls_rows;        // rows per classifier way
     int unsigned stash;           // classifier stash entries per port
@@ -32,6 +33,7 @@ package lve_pkg;
       role: ROLE_OLT,
       ports: 8,
       pipelines: 4,
+      beat_bytes: 8,
       onus: 128,
       cls_rows: 256,
       stash: 8,
@@ -62,42 +64,57 @@ package lve_pkg;
     cfg_onu.cls_rows = 16;
   endfunction
 
+  // 25 Gb/s ports carry a whole keystream block in every beat.
+  function automatic lve_cfg_t cfg_25g();
+    cfg_25g = cfg_sized(4, 5);
+    cfg_25g.beat_bytes = 16;
+    cfg_25g.tx_ring_depth = 64;
+    cfg_25g.rx_ring_depth = 24;
+    cfg_25g.rx_records = 24;
+    cfg_25g.rx_decisions = 24;
+  endfunction
+
   localparam lve_cfg_t LVE_CFG_LAYOUT = cfg_sized(2, 2);
   localparam lve_cfg_t LVE_CFG_SMOKE = cfg_sized(1, 1);
   localparam lve_cfg_t LVE_CFG_ONU = cfg_onu();
+  localparam lve_cfg_t LVE_CFG_25G = cfg_25g();
 
   // FIXED WIDTHS
   // Struct fields are sized for the largest build; a configuration only
   // uses the low part of each index.
   localparam int unsigned MAX_PORTS = 8;
-  localparam int unsigned MAX_PIPELINES = 4;
+  localparam int unsigned MAX_PIPELINES = 5;
   localparam int unsigned MAX_PD = 2 * MAX_PORTS;
+  localparam int unsigned MAX_BEAT_BYTES = 16;
 
-  localparam int unsigned DATA_W = 64;
-  localparam int unsigned KEEP_W = DATA_W / 8;
+  // Beats inside the engine are DATA_W wide. A build of 8-byte beats uses
+  // the low half and keeps the rest zero.
+  localparam int unsigned WORD_BYTES = 8;  // line word, the offset and padding unit
+  localparam int unsigned DATA_W = 8 * MAX_BEAT_BYTES;
+  localparam int unsigned KEEP_W = MAX_BEAT_BYTES;
   localparam int unsigned BLOCK_W = 128;
   localparam int unsigned KEY_W = 128;
   localparam int unsigned TUSER_W = 64;
 
   localparam int unsigned PORT_ID_W = 16;
   localparam int unsigned LEN_W = 14;  // payload bytes, 1 to 16,383
-  localparam int unsigned OFFSET_W = 18;  // byte offset within the frame
-  localparam int unsigned FRAME_LEN_W = 19;  // frame length in bytes, up to 262,144
+  localparam int unsigned OFFSET_W = 19;  // byte offset within the frame, a field of TUSER
+  localparam int unsigned FRAME_LEN_W = 20;  // frame positions, also offset + length
   localparam int unsigned FCNT_W = 48;
   localparam int unsigned FCNT_LOW_W = 4;
   localparam int unsigned ONU_W = 7;
   localparam int unsigned SLOT_W = ONU_W + 1;  // unicast key slot, {onu, slot}
   localparam int unsigned CB_INDEX_W = 24;
-  localparam int unsigned HW_INDEX_W = 15;  // high-water next index
+  localparam int unsigned HW_INDEX_W = 16;  // high-water next index, below 2^16 in every frame
   localparam int unsigned BLOCKS_W = 10;  // block number within a fragment
   localparam int unsigned REC_W = 6;
-  localparam int unsigned RING_W = 5;
+  localparam int unsigned RING_W = 6;
   localparam int unsigned PD_W = 4;
   localparam int unsigned STAMP_W = 8;
   localparam int unsigned GRACE_W = 8;
   localparam int unsigned STAT_W = 48;
 
-  localparam int unsigned MAX_FRAME_LEN = 262144;
+  localparam int unsigned MAX_FRAME_LEN = 524280;
   localparam int unsigned MAX_FRAG_LEN = 16383;
 
   // LATENCY BUDGET
@@ -131,8 +148,12 @@ package lve_pkg;
     return (role == ROLE_OLT) ? DIR_US : DIR_DS;
   endfunction
 
-  // Sizes of one direction's storage. Each reads two fields of the struct.
+  // Widths of one build's streams, and sizes of one direction's storage
   /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned cfg_data_w(lve_cfg_t cfg);
+    return 8 * cfg.beat_bytes;
+  endfunction
+
   function automatic int unsigned cfg_fifo_depth(lve_cfg_t cfg, lve_dir_e dir);
     return dir_is_tx(cfg.role, dir) ? cfg.tx_fifo_depth : cfg.rx_fifo_depth;
   endfunction
@@ -172,7 +193,7 @@ package lve_pkg;
   // First beat of a fragment, in and out. The tail fields are zero on input
   // and on every output beat but the last.
   typedef struct packed {
-    logic [2:0]            pad;
+    logic [1:0]            pad;
     logic                  err;        // tail: the fragment has an error class
     lve_err_e              err_class;  // tail
     logic [FCNT_LOW_W-1:0] fcnt_low;
@@ -198,11 +219,14 @@ package lve_pkg;
 
   typedef struct packed {
     lve_mark_kind_e      kind;
-    logic [19:0]         pad;
+    logic [17:0]         pad;
     logic [ONU_W-1:0]    onu;
     logic [OFFSET_W-1:0] length;  // burst length in bytes
     logic [OFFSET_W-1:0] offset;  // burst start within the frame
   } lve_burst_mark_t;
+
+  // Descriptor without its tail fields (err, err_class and pad)
+  localparam int unsigned DESC_HEAD_W = FCNT_LOW_W + 1 + 2 + 1 + OFFSET_W + LEN_W + PORT_ID_W;
 
   typedef union packed {
     lve_desc_t          desc;

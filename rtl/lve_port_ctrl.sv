@@ -60,7 +60,6 @@ module lve_port_ctrl #(
     logic [ECC_ROW_W-1:0] row;        // row of a scrub read or repair
     lve_dir_e             dir;
     lve_op_t              op;
-    logic [FCNT_W-1:0]    fcnt_next;
     logic [HW_INDEX_W:0]  index_end;
   } flow_t;
 
@@ -271,10 +270,8 @@ module lve_port_ctrl #(
     flow_q[1].row <= merge_repair ? repair_row : scrub_row;
     flow_q[1].dir <= merge_dir;
     flow_q[1].op <= merge_op;
-    flow_q[1].fcnt_next <= '0;
     flow_q[1].index_end <= '0;
     flow_q[2] <= flow_q[1];
-    flow_q[2].fcnt_next <= flow_q[1].op.fcnt + 1'b1;
     flow_q[2].index_end <= (HW_INDEX_W + 1)'(flow_q[1].op.desc.offset >> INDEX_SHIFT) + blocks;
     flow_q[3] <= flow_q[2];
     flow_q[4] <= flow_q[3];
@@ -630,7 +627,6 @@ module lve_port_ctrl #(
         .onu_i      (mark_onu_q),
         .slot_i     (mark_slot_q),
         .fcnt_i     (flow_q[6].op.fcnt),
-        .fcnt_next_i(flow_q[6].fcnt_next),
         .index_i    (flow_q[6].op.desc.offset[INDEX_SHIFT+:HW_INDEX_W]),
         .index_end_i(flow_q[6].index_end),
         .ok_o       (mark_ok[d]),

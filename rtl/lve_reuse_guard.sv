@@ -15,7 +15,6 @@ module lve_reuse_guard #(
     input  logic               slot_i,
     // decide stage
     input  logic [ FCNT_W-1:0] fcnt_i,
-    input  logic [ FCNT_W-1:0] fcnt_next_i,  // fcnt_i + 1
     input  logic [INDEX_W-1:0] index_i,
     input  logic [  INDEX_W:0] index_end_i,  // index_i + blocks, with carry
     output logic               ok_o,
@@ -29,8 +28,8 @@ module lve_reuse_guard #(
   // Unicast rows {onu, slot}, cut to the rows that exist
   localparam int unsigned UNICAST_W = $clog2(2 * CFG.onus);
 
+  // A cleared mark of (0, 0) admits every use, as no mark at all would.
   typedef struct packed {
-    logic               valid;
     logic [FCNT_W-1:0]  frame;
     logic [INDEX_W-1:0] index;
   } mark_t;
@@ -139,8 +138,8 @@ module lve_reuse_guard #(
   // CHECK
   logic below;
 
-  assign below  = (fcnt_i < mark.frame) || (fcnt_i == mark.frame && index_i < mark.index);
-  assign ok_o   = !mark.valid || !below;
+  assign below = (fcnt_i < mark.frame) || (fcnt_i == mark.frame && index_i < mark.index);
+  assign ok_o  = !below;
 
   // UPDATE
   assign wipe_d = sweep_i && (sweep_row_i == '0);
@@ -151,14 +150,8 @@ module lve_reuse_guard #(
     write_d.row   = row_q;
     if (update_i) begin
       write_d.en         = 1'b1;
-      write_d.data.valid = 1'b1;
-      if (index_end_i[INDEX_W]) begin
-        write_d.data.frame = fcnt_next_i;
-        write_d.data.index = '0;
-      end else begin
-        write_d.data.frame = fcnt_i;
-        write_d.data.index = index_end_i[INDEX_W-1:0];
-      end
+      write_d.data.frame = fcnt_i;
+      write_d.data.index = index_end_i[INDEX_W-1:0];
     end else if (clear_i) begin
       write_d.en = 1'b1;
     end
@@ -191,6 +184,11 @@ module lve_reuse_guard #(
   blocks_fit_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     update_i |-> {1'b0, index_i} < index_end_i);
+
+  // A fragment lies inside a frame of at most MAX_FRAME_LEN bytes, so the
+  // next free index never reaches 2^16 and needs no roll-over.
+  next_index_fits_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) update_i |-> !index_end_i[INDEX_W]);
 
   // LAST USE
   // The end of the last use of every slot is kept apart from the marks. The

@@ -2,32 +2,34 @@
 module lve_top
   import lve_pkg::*;
 #(
-    parameter lve_cfg_t CFG = LVE_CFG_DEFAULT
+    parameter  lve_cfg_t    CFG     = LVE_CFG_DEFAULT,
+    localparam int unsigned BEAT_W  = cfg_data_w(CFG),
+    localparam int unsigned LANES_W = CFG.beat_bytes
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
     input  logic [CFG.ports-1:0]              s_ds_tvalid_i,
     output logic [CFG.ports-1:0]              s_ds_tready_o,
-    input  logic [CFG.ports-1:0][ DATA_W-1:0] s_ds_tdata_i,
-    input  logic [CFG.ports-1:0][ KEEP_W-1:0] s_ds_tkeep_i,
+    input  logic [CFG.ports-1:0][ BEAT_W-1:0] s_ds_tdata_i,
+    input  logic [CFG.ports-1:0][LANES_W-1:0] s_ds_tkeep_i,
     input  logic [CFG.ports-1:0]              s_ds_tlast_i,
     input  logic [CFG.ports-1:0][TUSER_W-1:0] s_ds_tuser_i,
     output logic [CFG.ports-1:0]              m_ds_tvalid_o,
     input  logic [CFG.ports-1:0]              m_ds_tready_i,
-    output logic [CFG.ports-1:0][ DATA_W-1:0] m_ds_tdata_o,
-    output logic [CFG.ports-1:0][ KEEP_W-1:0] m_ds_tkeep_o,
+    output logic [CFG.ports-1:0][ BEAT_W-1:0] m_ds_tdata_o,
+    output logic [CFG.ports-1:0][LANES_W-1:0] m_ds_tkeep_o,
     output logic [CFG.ports-1:0]              m_ds_tlast_o,
     output logic [CFG.ports-1:0][TUSER_W-1:0] m_ds_tuser_o,
     input  logic [CFG.ports-1:0]              s_us_tvalid_i,
     output logic [CFG.ports-1:0]              s_us_tready_o,
-    input  logic [CFG.ports-1:0][ DATA_W-1:0] s_us_tdata_i,
-    input  logic [CFG.ports-1:0][ KEEP_W-1:0] s_us_tkeep_i,
+    input  logic [CFG.ports-1:0][ BEAT_W-1:0] s_us_tdata_i,
+    input  logic [CFG.ports-1:0][LANES_W-1:0] s_us_tkeep_i,
     input  logic [CFG.ports-1:0]              s_us_tlast_i,
     input  logic [CFG.ports-1:0][TUSER_W-1:0] s_us_tuser_i,
     output logic [CFG.ports-1:0]              m_us_tvalid_o,
     input  logic [CFG.ports-1:0]              m_us_tready_i,
-    output logic [CFG.ports-1:0][ DATA_W-1:0] m_us_tdata_o,
-    output logic [CFG.ports-1:0][ KEEP_W-1:0] m_us_tkeep_o,
+    output logic [CFG.ports-1:0][ BEAT_W-1:0] m_us_tdata_o,
+    output logic [CFG.ports-1:0][LANES_W-1:0] m_us_tkeep_o,
     output logic [CFG.ports-1:0]              m_us_tlast_o,
     output logic [CFG.ports-1:0][TUSER_W-1:0] m_us_tuser_o,
     input  logic                              psel_i,
@@ -144,30 +146,29 @@ module lve_top
     localparam int unsigned TX = 2 * port + int'(tx_dir(CFG.role));
 
     assign in_tvalid[DS]       = s_ds_tvalid_i[port];
-    assign in_tdata[DS]        = s_ds_tdata_i[port];
-    assign in_tkeep[DS]        = s_ds_tkeep_i[port];
+    assign in_tdata[DS]        = DATA_W'(s_ds_tdata_i[port]);
+    assign in_tkeep[DS]        = KEEP_W'(s_ds_tkeep_i[port]);
     assign in_tlast[DS]        = s_ds_tlast_i[port];
     assign in_tuser[DS]        = s_ds_tuser_i[port];
     assign in_tvalid[US]       = s_us_tvalid_i[port];
-    assign in_tdata[US]        = s_us_tdata_i[port];
-    assign in_tkeep[US]        = s_us_tkeep_i[port];
+    assign in_tdata[US]        = DATA_W'(s_us_tdata_i[port]);
+    assign in_tkeep[US]        = KEEP_W'(s_us_tkeep_i[port]);
     assign in_tlast[US]        = s_us_tlast_i[port];
     assign in_tuser[US]        = s_us_tuser_i[port];
 
     assign s_ds_tready_o[port] = in_tready[DS];
     assign s_us_tready_o[port] = in_tready[US];
 
-    // The receive output is never stalled, so its TREADY input is not used.
-    assign out_tready[DS]      = dir_is_tx(CFG.role, DIR_DS) ? m_ds_tready_i[port] : 1'b1;
-    assign out_tready[US]      = dir_is_tx(CFG.role, DIR_US) ? m_us_tready_i[port] : 1'b1;
+    assign out_tready[DS]      = m_ds_tready_i[port];
+    assign out_tready[US]      = m_us_tready_i[port];
     assign m_ds_tvalid_o[port] = out_tvalid[DS];
-    assign m_ds_tdata_o[port]  = out_tdata[DS];
-    assign m_ds_tkeep_o[port]  = out_tkeep[DS];
+    assign m_ds_tdata_o[port]  = out_tdata[DS][BEAT_W-1:0];
+    assign m_ds_tkeep_o[port]  = out_tkeep[DS][LANES_W-1:0];
     assign m_ds_tlast_o[port]  = out_tlast[DS];
     assign m_ds_tuser_o[port]  = out_tuser[DS];
     assign m_us_tvalid_o[port] = out_tvalid[US];
-    assign m_us_tdata_o[port]  = out_tdata[US];
-    assign m_us_tkeep_o[port]  = out_tkeep[US];
+    assign m_us_tdata_o[port]  = out_tdata[US][BEAT_W-1:0];
+    assign m_us_tkeep_o[port]  = out_tkeep[US][LANES_W-1:0];
     assign m_us_tlast_o[port]  = out_tlast[US];
     assign m_us_tuser_o[port]  = out_tuser[US];
 
