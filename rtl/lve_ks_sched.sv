@@ -20,7 +20,7 @@ module lve_ks_sched #(
     output logic [ lve_pkg::RING_W-1:0] discard_slot_o [  NPD],
     input  logic [       CFG.ports-1:0] tx_tick_i,
     input  logic [       CFG.ports-1:0] tx_cancel_i,
-    output logic                        backlog_ok_o,
+    output logic [       CFG.ports-1:0] backlog_ok_o,  // per transmit port
     input  logic                        hold_i,
     output logic [ lve_pkg::STAT_W-1:0] issued_o       [PIPES],
     output logic [ lve_pkg::STAT_W-1:0] rx_discards_o
@@ -214,12 +214,12 @@ module lve_ks_sched #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       backlog_q    <= '0;
-      backlog_ok_o <= 1'b0;
+      backlog_ok_o <= '0;
     end else begin
       backlog_q    <= backlog_next;
       // Ticks reach us one cycle after their beats are admitted, so the room
       // kept covers two cycles of admissions on every port.
-      backlog_ok_o <= (32'(backlog_next) + 2 * CFG.ports) <= CFG.tx_backlog;
+      backlog_ok_o <= {CFG.ports{(32'(backlog_next) + 2 * CFG.ports) <= CFG.tx_backlog}};
     end
   end
 

@@ -129,7 +129,7 @@ module lve_top
   logic          [FRAME_LEN_W-1:0] frame_len_ds;
   logic          [FRAME_LEN_W-1:0] frame_len_us;
   logic          [NUM_CLASSES-1:0] rx_policy;
-  logic                            backlog_ok;
+  logic          [      PORTS-1:0] backlog_ok;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,7 +207,7 @@ module lve_top
         .dec_pop_i    (dec_pop[pd]),
         .ring_cancel_i(ring_cancel[pd]),
         .ring_free_i  (ring_free[pd]),
-        .backlog_ok_i (backlog_ok),
+        .backlog_ok_i (backlog_ok[pd/2]),
         .stat_valid_o (intake_stat_valid[pd]),
         .stat_o       (intake_stat[pd])
     );
