@@ -104,10 +104,13 @@ module lve_combine_formal_check
 
   // ENVIRONMENT
   // Beats come as the intake sends them: a fragment opens with an even
-  // first beat, halves alternate until it ends, marks stand alone, only a
-  // receive fragment is cut by a contract beat, and a beat is sent only
-  // against a FIFO credit. A block is written or discarded only in a slot
-  // that has been returned, and a transmit block is never discarded.
+  // first beat, halves alternate until it ends (a beat of 16 bytes is a
+  // whole block), marks stand alone, only a receive fragment is cut by a
+  // contract beat, and a beat is sent only against a FIFO credit. A block is
+  // written or discarded only in a slot that has been returned, and a
+  // transmit block is never discarded.
+  localparam bit WHOLE_BLOCKS = CFG.beat_bytes == BLOCK_W / 8;
+
   logic       in_frag_q;
   logic       odd_next_q;
   logic [CREDIT_W-1:0] credits_used_q;
@@ -135,7 +138,7 @@ module lve_combine_formal_check
           assume (!in_frag_q);
         end else begin
           assume (beat_i.first == !in_frag_q);
-          assume (beat_i.odd == (in_frag_q && odd_next_q));
+          assume (beat_i.odd == (!WHOLE_BLOCKS && in_frag_q && odd_next_q));
         end
       end
       if (ks_valid_i) begin
@@ -166,6 +169,10 @@ module lve_combine_formal_check
 
   drop_silent_a : assert property (@(posedge clk_i) !rst_ni || !drop_sent);
 
+  // Receive ignores its TREADY, so a due beat always leaves the FIFO.
+  rx_unheld_a : assert property (@(posedge clk_i) !rst_ni || TRANSMIT || !u_combine.due
+      || u_combine.pop);
+
   // COVER
   crypt_sent_c : cover property (@(posedge clk_i) rst_ni && crypt_data && u_combine.beat.odd);
 
@@ -174,7 +181,8 @@ endmodule
 module lve_combine_formal
   import lve_pkg::*;
 #(
-    parameter bit ONU = 1'b0
+    parameter bit          ONU        = 1'b0,
+    parameter int unsigned BEAT_BYTES = 8
 ) (
     input logic                clk_i,
     input logic                rst_ni,
@@ -196,6 +204,7 @@ module lve_combine_formal
       role: ONU ? ROLE_ONU : ROLE_OLT,
       ports: 1,
       pipelines: 1,
+      beat_bytes: BEAT_BYTES,
       onus: 2,
       cls_rows: 256,
       stash: 8,
@@ -222,7 +231,8 @@ module lve_combine_formal
   end
 
   // DIRECTIONS
-  // Transmit takes a free TREADY and no discards, receive the reverse.
+  // Both take a free TREADY, which receive must ignore. Only receive takes
+  // discards.
   lve_combine_formal_check #(
       .CFG(CFG),
       .DIR(tx_dir(CFG.role))
@@ -256,7 +266,7 @@ module lve_combine_formal
       .ks_i           (ks_i[1]),
       .discard_valid_i(discard_valid_i),
       .discard_slot_i (discard_slot_i),
-      .m_tready_i     (1'b1)
+      .m_tready_i     (m_tready_i)
   );
 
 endmodule
@@ -267,6 +277,7 @@ endmodule
 module lve_combine_sva
   import lve_pkg::*;
 #(
+    parameter bit          TRANSMIT   = 1'b1,
     parameter int unsigned RING_DEPTH = 2,
     parameter int unsigned RING_PTR_W = 1
 ) (
@@ -276,6 +287,8 @@ module lve_combine_sva
     input logic [    RING_W-1:0] ks_slot_i,
     input logic                  ring_free_o,
     input logic                  consume,
+    input logic                  due,
+    input logic                  pop,
     input logic                  s1_advance,
     input logic                  fragment,
     input logic                  emit,
@@ -319,9 +332,14 @@ module lve_combine_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s1_advance && fragment && action == ACT_DROP |-> !emit);
 
+  if (!TRANSMIT) begin : g_receive
+    rx_unheld_a : assert property (@(posedge clk_i) disable iff (!rst_ni) due |-> pop);
+  end
+
 endmodule
 
 bind lve_combine lve_combine_sva #(
+    .TRANSMIT  (TRANSMIT),
     .RING_DEPTH(RING_DEPTH),
     .RING_PTR_W(RING_PTR_W)
 ) u_sva (

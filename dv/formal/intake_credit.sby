@@ -5,9 +5,10 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top lve_intake_credit_formal lve_intake_credit.sv intake_credit.sv
+read_slang --top lve_intake_credit_formal lve_pkg.sv lve_intake_credit.sv intake_credit.sv
 prep -top lve_intake_credit_formal
 
 [files]
+rtl/lve_pkg.sv
 rtl/lve_intake_credit.sv
 dv/formal/intake_credit.sv

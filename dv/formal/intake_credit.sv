@@ -119,3 +119,90 @@ module lve_intake_credit_formal (
   );
 
 endmodule
+
+module lve_intake_credit_formal_25g
+  import lve_pkg::*;
+(
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic [4:0] take_i       [2],
+    input logic [3:0] return_i     [2],
+    input logic [1:0] ring_return_i[2]
+);
+
+  localparam lve_cfg_t CFG = LVE_CFG_25G;
+
+  // RESET
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  always_comb begin
+    if (!started_q) assume (!rst_ni);
+  end
+
+  // COUNTERS
+  // Every credit counter of a transmit and a receive intake of the 25 Gb/s
+  // build, at that build's depths: FIFO, records, op queue, decisions and
+  // ring, the last with a free and a cancel.
+  for (genvar i = 0; i < 2; i++) begin : g_dir
+    localparam lve_dir_e DIR = (i == 0) ? tx_dir(CFG.role) : rx_dir(CFG.role);
+    localparam bit TX = dir_is_tx(CFG.role, DIR);
+
+    lve_intake_credit_formal_check #(
+        .DEPTH  (cfg_fifo_depth(CFG, DIR)),
+        .RESERVE(TX ? 0 : 1),
+        .RETURNS(1)
+    ) u_fifo (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .take_i  (take_i[i][0]),
+        .return_i(return_i[i][0])
+    );
+
+    lve_intake_credit_formal_check #(
+        .DEPTH  (cfg_records(CFG, DIR)),
+        .RESERVE(0),
+        .RETURNS(1)
+    ) u_record (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .take_i  (take_i[i][1]),
+        .return_i(return_i[i][1])
+    );
+
+    lve_intake_credit_formal_check #(
+        .DEPTH  (CFG.op_queue_depth),
+        .RESERVE(0),
+        .RETURNS(1)
+    ) u_op (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .take_i  (take_i[i][2]),
+        .return_i(return_i[i][2])
+    );
+
+    lve_intake_credit_formal_check #(
+        .DEPTH  (cfg_decisions(CFG, DIR)),
+        .RESERVE(0),
+        .RETURNS(1)
+    ) u_decision (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .take_i  (take_i[i][3]),
+        .return_i(return_i[i][3])
+    );
+
+    lve_intake_credit_formal_check #(
+        .DEPTH  (cfg_ring_depth(CFG, DIR)),
+        .RESERVE(0),
+        .RETURNS(2)
+    ) u_ring (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .take_i  (take_i[i][4]),
+        .return_i(ring_return_i[i])
+    );
+  end
+
+endmodule

@@ -28,6 +28,7 @@ module lve_ks_sched_formal_check
       role: ROLE,
       ports: PORTS,
       pipelines: PIPES,
+      beat_bytes: 8,
       onus: 2,
       cls_rows: 256,
       stash: 8,
@@ -60,7 +61,7 @@ module lve_ks_sched_formal_check
   lve_ks_tag_t       pipe_tag     [PIPES];
   logic [   NPD-1:0] discard_valid;
   logic [RING_W-1:0] discard_slot [NPD];
-  logic              backlog_ok;
+  logic [ PORTS-1:0] backlog_ok;
   logic [STAT_W-1:0] issued       [PIPES];
   logic [STAT_W-1:0] rx_discards;
 

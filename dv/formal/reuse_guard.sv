@@ -25,6 +25,7 @@ module lve_reuse_guard_formal
       role: ROLE_OLT,
       ports: 1,
       pipelines: 1,
+      beat_bytes: 8,
       onus: ONUS,
       cls_rows: 256,
       stash: 8,
@@ -53,7 +54,6 @@ module lve_reuse_guard_formal
       .onu_i      (onu_i),
       .slot_i     (slot_i),
       .fcnt_i     (fcnt_i),
-      .fcnt_next_i(fcnt_i + 1'b1),
       .index_i    (index_i),
       .index_end_i(index_end_i),
       .ok_o       (ok),
@@ -87,8 +87,8 @@ module lve_reuse_guard_formal
 
   // ENVIRONMENT
   // The port control pipeline updates only a fragment that was read and
-  // allowed, writes one thing a cycle and never reads in a sweep. The frame
-  // count is taken never to wrap.
+  // allowed, writes one thing a cycle and never reads in a sweep. A fragment
+  // lies inside its frame, so its end index stays below 2^16.
   logic watch_bcast_q;
   logic [SLOT_W-1:0] watch_row_q;
 
@@ -108,14 +108,14 @@ module lve_reuse_guard_formal
     if (rst_ni) begin
       assume (32'(update_i) + 32'(clear_i) + 32'(sweep_i) <= 1);
       assume (!update_i || (read_q && ok && {1'b0, index_i} < index_end_i));
-      assume (!update_i || !index_end_i[HW_INDEX_W] || fcnt_i != '1);
+      assume (!update_i || !index_end_i[HW_INDEX_W]);
       assume (!sweep_i || (!read_q && 32'(sweep_row_i) < 2 * CFG.onus));
     end
   end
 
   // LAST USE
-  // The end of the last use of the followed slot, as (frame, index) with the
-  // index allowed past 2^15. A key load or a sweep over the slot forgets it.
+  // The end of the last use of the followed slot, as (frame, index). A key
+  // load or a sweep over the slot forgets it.
   logic                watched;
   logic                swept;
   logic                used_q;
@@ -151,28 +151,15 @@ module lve_reuse_guard_formal
   reuse_free_a : assert property (@(posedge clk_i) !rst_ni || !allowed || above);
 
   // INDUCTION HELPER
-  // The newest mark written for the followed slot is the last use, moved to
-  // (f + 1, 0) on a carry. A RAM write lands a cycle after pend_q holds it.
+  // The newest mark written for the followed slot is the end of the last
+  // use. A RAM write lands a cycle after pend_q holds it.
   typedef struct packed {
-    logic               valid;
-    logic [FCNT_W-1:0]  frame;
+    logic [FCNT_W-1:0]     frame;
     logic [HW_INDEX_W-1:0] index;
   } mark_t;
 
-  logic [    FCNT_W:0] expected_frame;  // one bit wider, so a wrap never matches
-  logic [HW_INDEX_W-1:0] expected_index;
-  mark_t                 stored;
-  logic                  pend_watched;
-
-  always_comb begin
-    if (used_end_q[HW_INDEX_W]) begin
-      expected_frame = {1'b0, used_frame_q} + 1'b1;
-      expected_index = '0;
-    end else begin
-      expected_frame = {1'b0, used_frame_q};
-      expected_index = used_end_q[HW_INDEX_W-1:0];
-    end
-  end
+  mark_t stored;
+  logic  pend_watched;
 
   assign pend_watched = u_guard.pend_q.en && (u_guard.pend_q.bcast == watch_bcast_q)
       && (watch_bcast_q ? u_guard.pend_q.row[0] == watch_row_q[0]
@@ -191,10 +178,11 @@ module lve_reuse_guard_formal
 
   mark_matches_a :
   assert property (@(posedge clk_i) !rst_ni || !used_q
-      || (stored.valid && {1'b0, stored.frame} == expected_frame && stored.index == expected_index));
+      || (stored.frame == used_frame_q && {1'b0, stored.index} == used_end_q));
 
   // COVER
-  carry_reuse_c : cover property (@(posedge clk_i) rst_ni && read_q && watched && used_q
-      && used_end_q[HW_INDEX_W] && fcnt_i == used_frame_q + 1'b1 && index_i == '0 && ok);
+  // The top index of a frame is used, and the next frame starts from index 0.
+  top_index_c : cover property (@(posedge clk_i) rst_ni && allowed && used_q
+      && used_end_q == {1'b0, {HW_INDEX_W{1'b1}}} && fcnt_i == used_frame_q + 1'b1 && index_i == '0);
 
 endmodule
