@@ -50,20 +50,44 @@ PASS_LINE := ^[0-9]+ passed, 0 failed$$
 .PHONY: ci link lint test elab synth eq pnr eq-layout gate gate-test gate-reset model coverage formal \
 	mutants clean FORCE
 
-ci: lint elab formal mutants coverage link test
+# CONTINUOUS INTEGRATION
+# The steps share no output except the model library, which is built first,
+# so they run side by side, the longest first. Each step keeps its own jobs
+# (test and coverage four, mutants MUTANT_JOBS), and every Verilator build
+# converts and compiles on CI_NPROC threads, to keep the machine's memory in
+# bounds. A failing step does not stop the others. Each step's time goes to
+# $(BUILD)/ci/times.
+CI_STEPS := test coverage mutants link lint formal elab
+CI_NPROC ?= 2
+CI_MUTANT_JOBS ?= $(NPROC)
+
+ci: $(TB_MODEL)
+	@rm -rf $(BUILD)/ci; mkdir -p $(BUILD)/ci
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j $(words $(CI_STEPS)) -O $(addprefix ci-,$(CI_STEPS)); \
+	status=$$?; cat $(BUILD)/ci/*.time > $(BUILD)/ci/times; \
+	echo "ci: $$(( $$(date +%s) - start )) s"; sed 's/^/ci: /' $(BUILD)/ci/times; exit $$status
+
+ci-%: FORCE
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory NPROC=$(CI_NPROC) MUTANT_JOBS=$(CI_MUTANT_JOBS) $*; status=$$?; \
+	echo "$* $$(( $$(date +%s) - start )) s, exit $$status" > $(BUILD)/ci/$*.time; exit $$status
 
 # LINK TEST
 link: test-link test-link-sim test-link-dirbug
 
 # LINT
+# One target per top, so that make can run them side by side.
 lint:
-	@status=0; for top in $(LINT_TOPS); do \
-	  echo "lint $$top"; \
-	  $(VERILATOR) --lint-only -Wall $(WAIVERS) -F $(RTL_FILES) -F $(MACRO_FILES) \
-	    $(LINT_EXTRA_FILES) --top-module $$top || status=1; \
-	  slang --quiet -Werror -F $(RTL_FILES) -F $(MACRO_FILES) $(LINT_EXTRA_FILES) \
-	    --top $$top || status=1; \
-	done; exit $$status
+	@$(MAKE) --no-print-directory -k $(addprefix lint-,$(LINT_TOPS))
+
+lint-%: FORCE
+	@echo "lint $*"
+	@status=0; \
+	$(VERILATOR) --lint-only -Wall $(WAIVERS) -F $(RTL_FILES) -F $(MACRO_FILES) \
+	  $(LINT_EXTRA_FILES) --top-module $* || status=1; \
+	slang --quiet -Werror -F $(RTL_FILES) -F $(MACRO_FILES) $(LINT_EXTRA_FILES) --top $* || status=1; \
+	exit $$status
 
 # TESTS
 # $(call TEST_SUMMARY,name,result files)
@@ -128,10 +152,11 @@ test:
 
 # ELABORATION
 elab:
-	@status=0; for top in $(ELAB_TOPS); do \
-	  echo "elab $$top"; \
-	  $(call ELAB,$$top,$(RTL_FILES) $(BUILD_WRAPPERS),$(MACRO_MODELS)) || status=1; \
-	done; exit $$status
+	@$(MAKE) --no-print-directory -k $(addprefix elab-,$(ELAB_TOPS))
+
+elab-%: FORCE
+	@echo "elab $*"
+	@$(call ELAB,$*,$(RTL_FILES) $(BUILD_WRAPPERS),$(MACRO_MODELS))
 
 # SYNTHESIS
 synth:
@@ -188,19 +213,31 @@ gate-reset: $(GATE_NETLIST)
 # Every run must pass and leave its data, except a top-level run named in
 # KNOWN_FAILS, whose data is merged when it has any. Tests that run in the
 # simulator only are top-level tests, which run here in the coverage builds
-# of dv/tb/test.mk.
+# of dv/tb/test.mk. Every build of COVERAGE_TOP_BUILDS must have top-level
+# runs, so that a build left out of that file fails here.
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_TESTS = $(foreach test,$(TESTS),$(if $($(test)_SIM_ONLY),,$(test)))
 COVERAGE_UNIT_DATA = $(foreach test,$(COVERAGE_TESTS),$(foreach seed,$($(test)_SEEDS), \
 	$(COVERAGE_DIR)/$(test)/seed-$(seed).dat))
+COVERAGE_TOP_BUILDS := smoke layout onu 25g
+COVERAGE_TOP_DATA = $(TB_COVERAGE_RESULTS:.result=.dat)
 
 coverage:
 	@rm -rf $(COVERAGE_DIR); mkdir -p $(COVERAGE_DIR)
+	@missing=0; for config in $(COVERAGE_TOP_BUILDS); do \
+	  case " $(TB_COVERAGE_RESULTS) " in *" $(TB_COVERAGE_DIR)/$$config-"*) ;; \
+	  *) echo "coverage: no top-level run on the $$config build"; missing=1 ;; esac; done; \
+	  [ $$missing -eq 0 ]
 	@$(MAKE) --no-print-directory -j4 -k $(addprefix coverage-,$(COVERAGE_TESTS)) coverage-top
 	@missing=0; for data in $(COVERAGE_UNIT_DATA); do \
 	  [ -s $$data ] || { echo "coverage: no data in $$data"; missing=1; }; done; \
 	  [ $$missing -eq 0 ]
-	@ls $(COVERAGE_UNIT_DATA) $(TB_COVERAGE_DIR)/*.dat > $(COVERAGE_DIR)/data.list
+	@for data in $(COVERAGE_TOP_DATA); do \
+	  name=$${data#$(BUILD)/}; name=$${name%.dat}; \
+	  if [ -s $$data ]; then echo $$data; \
+	  elif [[ " $(KNOWN_FAILS) " != *" $$name "* ]]; then echo "coverage: no data in $$data" >&2; exit 1; fi; \
+	done > $(COVERAGE_DIR)/top.list
+	@ls $(COVERAGE_UNIT_DATA) | cat - $(COVERAGE_DIR)/top.list > $(COVERAGE_DIR)/data.list
 	@echo "coverage: merging $$(wc -l < $(COVERAGE_DIR)/data.list) data files"
 	verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $$(cat $(COVERAGE_DIR)/data.list)
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $$(cat $(COVERAGE_DIR)/data.list)
@@ -235,12 +272,19 @@ MODELS ?=
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_SCRIPT ?= dv/mutants/run_mutants
 
+# A proof that ends undecided or runs past FORMAL_TIMEOUT seconds fails.
+FORMAL_TIMEOUT ?= 1800
+
 formal:
 	@[ -n "$(strip $(FORMAL_JOBS))" ] || { echo "formal: no proof is listed in FORMAL_JOBS"; exit 1; }
-	@mkdir -p $(BUILD)/formal
-	@status=0; for job in $(FORMAL_JOBS); do \
-	  sby -f -d $(BUILD)/formal/$$(basename $$job .sby) $$job || status=1; \
-	done; exit $$status
+	@$(MAKE) --no-print-directory -k $(addprefix formal-,$(basename $(notdir $(FORMAL_JOBS))))
+
+formal-%: FORCE
+	@job="$(filter %/$*.sby,$(FORMAL_JOBS))"; \
+	[ -n "$$job" ] || { echo "formal: $* is not listed in FORMAL_JOBS"; exit 1; }; \
+	mkdir -p $(BUILD)/formal; \
+	timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$* $$job; status=$$?; \
+	[ $$status -ne 124 ] || echo "formal: $* ran past $(FORMAL_TIMEOUT) s"; exit $$status
 
 # A model runs once for each MODEL_VARIANTS entry name:DEFINE,DEFINE that
 # names it, or as written when none does.

@@ -3,9 +3,10 @@
 MUTANT_ROWS ?= ci
 export MUTANT_ROWS
 
-# The runner works under BUILD and runs NPROC mutants at once.
+# The runner works under BUILD and runs MUTANT_JOBS mutants at once.
+MUTANT_JOBS ?= $(NPROC)
 export MUTANT_WORK = $(BUILD)/mutants
-export MUTANT_JOBS = $(NPROC)
+export MUTANT_JOBS
 
 # ONU TEST
 # The errors test on the ONU build, in the generic form of dv/tests.mk, so
