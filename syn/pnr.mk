@@ -1,10 +1,11 @@
 # LAYOUT
 # Every unit of the layout build is laid out on its own by make pnr (or the
 # units named in PNR_UNITS), and the whole build by make pnr-whole. make
-# pnr-onu lays out the units of the ONU build (PNR_ONU_UNITS) in folders of
-# its own. Each run synthesizes its top, takes it through the stock flow from
-# syn/config.mk and syn/lve.sdc, proves the routed netlist equal to the RTL
-# and checks the layout. A unit of one direction is laid out in the direction
+# pnr-onu and make pnr-25g lay out the units of the ONU and 25G builds
+# (PNR_ONU_UNITS, PNR_25G_UNITS) in folders of their own. Each run
+# synthesizes its top, takes it through the stock flow from syn/config.mk and
+# syn/lve.sdc, proves the routed netlist equal to the RTL and checks the
+# layout. A unit of one direction is laid out in the direction
 # with the larger build, or for the ONU the direction that is new to it
 # (syn/units).
 PNR_UNITS ?= intake port_ctrl cb_gen ks_sched aes_pipe combine err_stats regs
@@ -12,10 +13,14 @@ PNR_WORK := $(CURDIR)/$(BUILD)/pnr
 LAYOUT_SYNTH := $(BUILD)/synth/$(LAYOUT_TOP)
 LAYOUT_WORK := $(PNR_WORK)/whole
 
-# The AES pipeline takes no configuration, so the ONU's is the layout build's.
+# The AES pipeline takes no configuration, so the ONU's and the 25G build's
+# are the layout build's.
 PNR_ONU_UNITS ?= intake port_ctrl cb_gen ks_sched combine err_stats regs
 PNR_ONU_WORK := $(CURDIR)/$(BUILD)/pnr-onu
 ONU_UNIT_FILES := syn/units/lve_unit_onu.f
+PNR_25G_UNITS ?= intake port_ctrl cb_gen ks_sched combine err_stats regs
+PNR_25G_WORK := $(CURDIR)/$(BUILD)/pnr-25g
+UNIT_25G_FILES := syn/units/lve_unit_25g.f
 
 # $(call pnr_top,run), $(call pnr_files,run), $(call pnr_synth,run)
 pnr_top = $(if $(filter whole,$(1)),$(LAYOUT_TOP),lve_unit_$(1))
@@ -28,7 +33,8 @@ pnr_check_args = $(foreach run,$(2),--run $(run) $(call PNR_REPORTS,$(1)/$(run))
 # A unit's die is sized from its own netlist by the utilization of config.mk.
 PNR_VARIABLES = DESIGN_NAME=$(2) $(PNR_VARIABLES_$(patsubst pnr-%,%,$(1)))
 
-.PHONY: pnr pnr-onu $(addprefix pnr-,$(PNR_UNITS) whole) $(addprefix pnr-onu-,$(PNR_ONU_UNITS))
+.PHONY: pnr pnr-onu pnr-25g $(addprefix pnr-,$(PNR_UNITS) whole) $(addprefix pnr-onu-,$(PNR_ONU_UNITS)) \
+	$(addprefix pnr-25g-,$(PNR_25G_UNITS))
 
 # $(call pnr_rules,target,run,top,file list,synthesis folder,work folder,
 # equivalence folder)
@@ -51,6 +57,9 @@ $(foreach run,$(PNR_UNITS) whole,$(eval $(call pnr_rules,pnr-$(run),$(run),$(cal
 $(foreach run,$(PNR_ONU_UNITS),$(eval $(call pnr_rules,pnr-onu-$(run),$(run),lve_unit_$(run),\
 	$(ONU_UNIT_FILES) syn/units/lve_unit_$(run).sv,$(BUILD)/synth-onu/lve_unit_$(run),$(PNR_ONU_WORK),\
 	$(BUILD)/eq-onu/lve_unit_$(run))))
+$(foreach run,$(PNR_25G_UNITS),$(eval $(call pnr_rules,pnr-25g-$(run),$(run),lve_unit_$(run),\
+	$(UNIT_25G_FILES) syn/units/lve_unit_$(run).sv,$(BUILD)/synth-25g/lve_unit_$(run),$(PNR_25G_WORK),\
+	$(BUILD)/eq-25g/lve_unit_$(run))))
 
 # Every unit runs, and the table of all of them is printed, even where one
 # fails.
@@ -66,6 +75,9 @@ pnr:
 
 pnr-onu:
 	@+$(call pnr_all,pnr-onu-,$(PNR_ONU_UNITS),$(PNR_ONU_WORK))
+
+pnr-25g:
+	@+$(call pnr_all,pnr-25g-,$(PNR_25G_UNITS),$(PNR_25G_WORK))
 
 # The proof alone, on a netlist of the layout build that is already there, by
 # default the routed one. EQ_STAGES must hold the stages of the synthesis run
