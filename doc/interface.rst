@@ -2,7 +2,8 @@ Louver-ENC interface specification
 ==================================
 
 Louver-ENC applies AES-128 in counter mode to the payload of every fragment
-that crosses an OLT line card, in both directions of up to eight PON ports.
+that crosses an OLT line card, in both directions of up to eight 10 Gb/s PON
+ports or four 25 Gb/s ports.
 It sits between the fragment builder and the header encoder downstream (DS),
 and between header delineation and reassembly upstream (US). The framer units
 on either side own the header check code, the frame timing and the burst map.
@@ -22,21 +23,26 @@ Configuration and builds
 ------------------------
 
 The top level ``lve_top`` takes one parameter ``CFG`` of type
-``lve_pkg::lve_cfg_t``. Four builds are shipped.
+``lve_pkg::lve_cfg_t``. Five builds are shipped.
 
-=============  ====  =====  =========  ====  ===============  ================================
-build          role  ports  pipelines  ONUs  classifier rows  use
-=============  ====  =====  =========  ====  ===============  ================================
-default        OLT   8      4          128   256              the OLT product
-layout         OLT   2      2          128   256              place and route
-smoke          OLT   1      1          128   256              elaboration and a smoke test
-onu            ONU   1      1          1     16               the ONU product (``lve_top_onu``)
-=============  ====  =====  =========  ====  ===============  ================================
+=============  ====  =====  =========  ====  ===============  =====  ==================================
+build          role  ports  pipelines  ONUs  classifier rows  beat   use
+=============  ====  =====  =========  ====  ===============  =====  ==================================
+default        OLT   8      4          128   256              8 B    the 10G OLT product
+layout         OLT   2      2          128   256              8 B    place and route
+smoke          OLT   1      1          128   256              8 B    elaboration and a smoke test
+onu            ONU   1      1          1     16               8 B    the ONU product (``lve_top_onu``)
+25g            OLT   4      5          128   256              16 B   the 25G OLT product (``lve_top_25g``)
+=============  ====  =====  =========  ====  ===============  =====  ==================================
 
-Every other field keeps its default in all builds: 8 stash entries, a
-latency of 48 cycles, transmit and receive delay FIFOs of 64 and 24 beats,
-keystream rings of 32 and 16 blocks, 64 and 16 fragment records, 16 decisions
-per CB generator, 4-entry op queues and a transmit backlog of 48 blocks.
+The 10G builds share every other field: 8 stash entries, a latency of 48
+cycles, transmit and receive delay FIFOs of 64 and 24 beats, keystream rings
+of 32 and 16 blocks, 64 and 16 fragment records, 16 decisions per CB
+generator, 4-entry op queues and a transmit backlog of 48 blocks. The 25G
+build has the same latency, stash and op queues, transmit and receive delay
+FIFOs of 64 and 24 beats, keystream rings of 64 and 24 blocks, 64 and 24
+fragment records, and 16 and 24 decisions per CB generator. Its transmit
+admission is given under the rate contract.
 
 Roles
 ~~~~~
@@ -75,7 +81,8 @@ Ports
 -----
 
 One clock and one active-low asynchronous reset. ``P`` is ``CFG.ports`` and
-every stream signal is an array over ports.
+every stream signal is an array over ports. ``W`` is the beat width in bits,
+64 in the 10G builds and 128 in the 25G build, and ``W/8`` the TKEEP width.
 
 ==================  ====  ===========  =========================================
 signal              dir   width        meaning
@@ -84,26 +91,26 @@ clk_i               in    1            engine clock, 533 MHz
 rst_ni              in    1            asynchronous reset, active low
 s_ds_tvalid_i       in    P            DS input (OLT: from the fragment builder,
 s_ds_tready_o       out   P            ONU: from header delineation)
-s_ds_tdata_i        in    P x 64
-s_ds_tkeep_i        in    P x 8
+s_ds_tdata_i        in    P x W
+s_ds_tkeep_i        in    P x W/8
 s_ds_tlast_i        in    P
 s_ds_tuser_i        in    P x 64
 m_ds_tvalid_o       out   P            DS output (OLT: to the header encoder,
 m_ds_tready_i       in    P            ONU: to reassembly)
-m_ds_tdata_o        out   P x 64
-m_ds_tkeep_o        out   P x 8
+m_ds_tdata_o        out   P x W
+m_ds_tkeep_o        out   P x W/8
 m_ds_tlast_o        out   P
 m_ds_tuser_o        out   P x 64
 s_us_tvalid_i       in    P            US input (OLT: from header delineation,
 s_us_tready_o       out   P            ONU: from the fragment builder)
-s_us_tdata_i        in    P x 64
-s_us_tkeep_i        in    P x 8
+s_us_tdata_i        in    P x W
+s_us_tkeep_i        in    P x W/8
 s_us_tlast_i        in    P
 s_us_tuser_i        in    P x 64
 m_us_tvalid_o       out   P            US output (OLT: to reassembly, ONU: to the
 m_us_tready_i       in    P            burst-mode transmitter)
-m_us_tdata_o        out   P x 64
-m_us_tkeep_o        out   P x 8
+m_us_tdata_o        out   P x W
+m_us_tkeep_o        out   P x W/8
 m_us_tlast_o        out   P
 m_us_tuser_o        out   P x 64
 psel_i              in    1            APB4
@@ -127,7 +134,8 @@ be tied high.
 Streams
 -------
 
-Every stream is 64-bit AXI4-Stream. Byte lane 0 (TDATA[7:0]) carries the first
+Every stream is AXI4-Stream with beats of 8 bytes (10G builds) or 16 bytes
+(25G build) and a 64-bit TUSER. Byte lane 0 (TDATA[7:0]) carries the first
 byte. A packet is either a fragment or a mark.
 
 * A fragment is one or more beats. Its first beat's TUSER holds the
@@ -146,14 +154,14 @@ bits      field      meaning
 ========  =========  ==============================================================
 15:0      port_id    port ID
 29:16     length     payload bytes, 1 to 16,383
-47:30     offset     byte offset of the first payload byte in the frame, a multiple of 8
-48        last_frag  last fragment of its frame-level packet, passed through
-50:49     key_index  receive in: the header's key index. Out: the index used (0 clear, 1 slot A, 2 slot B, 3 reserved)
-51        hdr_err    the framer found a header error
-55:52     fcnt_low   low four bits of the frame count the framer placed the fragment in
-59:56     err_class  output only, last beat: error class
-60        err        output only, last beat: the fragment has an error class
-63:61     reserved   zero
+48:30     offset     byte offset of the first payload byte in the frame, a multiple of 8
+49        last_frag  last fragment of its frame-level packet, passed through
+51:50     key_index  receive in: the header's key index. Out: the index used (0 clear, 1 slot A, 2 slot B, 3 reserved)
+52        hdr_err    the framer found a header error
+56:53     fcnt_low   low four bits of the frame count the framer placed the fragment in
+60:57     err_class  output only, last beat: error class
+61        err        output only, last beat: the fragment has an error class
+63:62     reserved   zero
 ========  =========  ==============================================================
 
 Transmit input ignores key_index. err, err_class and the reserved bits must be zero
@@ -170,9 +178,9 @@ bits   frame mark   burst mark
 =====  ===========  ==========================================
 63     0            1
 47:0   frame count
-17:0                burst offset, bytes
-35:18               burst length, bytes
-42:36               ONU that owns the burst
+18:0                burst offset, bytes
+37:19               burst length, bytes
+44:38               ONU that owns the burst
 =====  ===========  ==========================================
 
 Other bits are zero. A burst mark on a DS input is a descriptor fault of the
@@ -184,9 +192,9 @@ Output packets
 The output carries the same packets, in order, at the same latency, except
 that dropped fragments never appear.
 
-* Every beat of an output fragment carries the descriptor in TUSER[55:0], with
+* Every beat of an output fragment carries the descriptor in TUSER[56:0], with
   key_index replaced by the index used. A flagged receive fragment uses no key and
-  keeps the key_index it arrived with. TUSER[60:56] is zero except on the last
+  keeps the key_index it arrived with. TUSER[61:57] is zero except on the last
   beat, where err and err_class report the fragment's class.
 * TKEEP is the input TKEEP of the beat. Output TDATA bytes outside TKEEP are zero.
 * A mark leaves with TUSER as received (reserved bits zero), TDATA zero.
@@ -199,9 +207,18 @@ Rate contract and backpressure
 
 * Each input starts at most one packet every two cycles (the header word that
   precedes every fragment on the line).
-* A receive input is paced by the line: at most one beat per 8-byte line word
-  (3.41 cycles at 10 Gb/s), and a fragment header takes one word slot with no
-  beat. Receive is never stalled.
+* A receive input of a 10G build is paced by the line: at most one beat per
+  8-byte line word (3.41 cycles at 10 Gb/s), and a fragment header takes one
+  word slot with no beat. Receive is never stalled.
+* A receive input of the 25G build is paced by a 25 Gb/s line, which carries
+  5.86 bytes a cycle. A fragment header takes 8 line bytes and a mark 16, and
+  a beat takes its payload bytes rounded up to a multiple of 8. Over any
+  window of ``n`` consecutive cycles, the line bytes of the headers, marks and
+  beats that arrive are at most ``(375 n + 2048) / 64``. The 32 bytes of
+  slack let a framer that realigns payloads onto 16-byte beats bring two beats
+  of one port a cycle apart. The smallest fragment, an 8-byte header and an
+  8-byte payload, takes 16 line bytes, so 8-byte fragments can start every
+  2.73 cycles.
 * A transmit input takes up to one beat per cycle. Its TREADY is high only
   while the port's transmit delay FIFO, fragment records, op queue, decision
   queue, keystream ring and the engine's transmit backlog all have room.
@@ -223,7 +240,8 @@ Frames and bursts
 
 Each port-direction tracks its frames from its own marks. The frame length in
 bytes is a register per direction, sampled at each frame mark, from 8 to
-262,144 and a multiple of 8.
+524,280 and a multiple of 8. A frame of that length holds a 125 us frame at
+25 Gb/s (390,625 bytes).
 
 Frame counts are trusted only when they follow. The tracker keeps the current
 count ``cur``, whether the current frame is confirmed, and ``seq``, the count
@@ -244,8 +262,7 @@ that the previous confirmed sequence expects next. For a frame mark with count
 A fragment is a frame error when no frame mark has been seen since reset, when
 its frame is unconfirmed, or when its fcnt_low differs from the low four bits
 of ``cur``. Frame-error fragments touch neither switch state nor high-water
-marks. Each direction's confirmed count can go down after a restart. Frame counts
-must not reach 2^48 - 1, where the reuse guard's carry would wrap.
+marks. Each direction's confirmed count can go down after a restart.
 
 The framer sends a frame mark on both directions in every frame, with or
 without a burst. On US, in both roles, a burst mark opens a burst window ``[offset, offset + length)``. The
@@ -290,9 +307,10 @@ names its class. The class decides the outcome.
 
 The end of the previous fragment is updated by every fragment that passes
 checks 1 and 2, and is reset by a frame mark. The engine then checks the
-length against the beats. For a fragment with no header or descriptor error,
-the last beat must be beat ``ceil(length / 8) - 1`` with TLAST and the
-matching TKEEP, and every earlier beat must have TKEEP all ones and no TLAST.
+length against the beats. For a fragment with no header or descriptor error
+and beats of ``b`` bytes, the last beat must be beat ``ceil(length / b) - 1``
+with TLAST and the matching TKEEP, and every earlier beat must have TKEEP all
+ones and no TLAST.
 A fragment with a header or descriptor error is taken as received, up to its
 TLAST.
 
@@ -429,13 +447,15 @@ Key selection:
   again and again.
 
 The reuse guard keeps, per slot and direction, a high-water mark ``(hf, hi)``
-with a valid bit that a key load clears. A fragment with ``n = ceil(length /
-16)`` blocks from block index ``i = offset / 8`` in frame ``f`` may use the slot
-only if the mark is not valid or ``(f, i)`` is at or above ``(hf, hi)`` in
-frame-then-index order. Otherwise it is a reuse error. A fragment that is
-encrypted or decrypted moves the mark to ``(f, i + n)``, or to ``(f + 1, 0)``
-when ``i + n`` reaches 2^15. Fragments that are cleared, dropped or flagged
-leave the mark alone.
+of a 48-bit frame count and a 16-bit block index, which a key load clears to
+``(0, 0)``. A cleared mark admits every use. A fragment with ``n = ceil(length
+/ 16)`` blocks from block index ``i = offset / 8`` in frame ``f`` may use the
+slot only if ``(f, i)`` is at or above ``(hf, hi)`` in frame-then-index order.
+Otherwise it is a reuse error. A fragment that is encrypted or decrypted
+moves the mark to ``(f, i + n)``. A fragment lies inside its frame, so
+``i + n`` is at most 65,535 (an 8-byte fragment at offset 524,272) and never
+reaches 2^16. Fragments that are cleared, dropped or flagged leave the mark
+alone.
 
 Key store protection
 --------------------
@@ -578,8 +598,11 @@ bits     field
 Block ``k`` of a fragment at offset ``o`` has index ``o / 8 + k`` and covers
 payload bytes ``16k`` to ``16k + 15``. Its keystream is AES-128 of the counter
 block under the slot's key, with byte 0 in bits 127:120. Keystream byte ``j``
-is XORed onto payload byte ``16k + j``, so beat ``2k`` uses keystream bytes 0
-to 7 on lanes 0 to 7 and beat ``2k + 1`` bytes 8 to 15.
+is XORed onto payload byte ``16k + j``. With 8-byte beats, beat ``2k`` uses
+keystream bytes 0 to 7 on lanes 0 to 7 and beat ``2k + 1`` bytes 8 to 15. With
+16-byte beats, beat ``k`` uses the whole block, byte ``j`` on lane ``j``. A
+payload therefore gives the same ciphertext in every build for the same key,
+frame, offset and direction.
 
 Latency
 -------
@@ -621,12 +644,13 @@ effect. Reads of write-only registers return zero. The C header
 offset  name             type  fields
 ======  ===============  ====  =======================================================================
 0x000   ID               RO    0x4C564530
-0x004   VERSION          RO    0x00010200
-0x008   CONFIG           RO    [3:0] ports, [7:4] pipelines, [8] role (0 OLT, 1 ONU)
+0x004   VERSION          RO    0x00010300
+0x008   CONFIG           RO    [3:0] ports, [7:4] pipelines, [8] role (0 OLT, 1 ONU), [14:10] beat
+                               width in bytes (8 or 16)
 0x00C   STATUS           RO    [0] ready, [1] self-test done, [2] self-test failed, [3] command busy,
                                [4] a zeroize sweep is running
-0x010   FRAME_LEN_DS     RW    [18:0] DS frame length in bytes, reset 262144
-0x014   FRAME_LEN_US     RW    [18:0] US frame length in bytes, reset 262144
+0x010   FRAME_LEN_DS     RW    [18:0] DS frame length in bytes, reset 524280
+0x014   FRAME_LEN_US     RW    [18:0] US frame length in bytes, reset 524280
 0x018   GRACE            RW    [7:0] receive grace window in frames, reset 1
 0x01C   RX_POLICY        RW    [7:1] receive, per class 1 to 7: 1 drops, 0 flags and passes; other
                                bits read 0
