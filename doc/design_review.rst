@@ -5,7 +5,8 @@ The plan was reviewed before design work by readers who had only the
 requirements and the plan. They worked concrete cases through it and
 reported faults that they could show. A second reading of the plan added
 rows S1 to S4, the review of the key store protection plan rows K1 to
-K9, and the review of the ONU build plan rows O1 to O8. Every row below is fixed in the specification
+K9, the review of the ONU build plan rows O1 to O8, and the review of the
+25G build plan rows G1 to G4. Every row below is fixed in the specification
 (doc/interface.rst) and the design, and names the test or run that covers it.
 The covering tests are make targets, or a case inside one.
 
@@ -64,8 +65,10 @@ The covering tests are make targets, or a case inside one.
      - An 8-byte fragment at offset 262,136 makes the next index 2^15, which
        wraps to (f, 0) and lets a replay of frame f pass.
      - data corruption
-     - The mark is stored as (f + 1, 0) on a carry.
-     - ``test-port_ctrl`` index carry case; ``make formal`` (reuse guard)
+     - The mark was stored as (f + 1, 0) on a carry. With frames of up to
+       524,280 bytes the index is 16 bits and can no longer carry (row G4).
+     - ``test-port_ctrl`` end-of-frame case; ``test-top-max_frame`` (replay
+       refused); ``make formal`` (reuse guard)
    * - R7
      - The select stage adds F and the grace length and compares the sum in
        one cycle, about 2.0 ns against 1.876 ns.
@@ -306,3 +309,37 @@ The covering tests are make targets, or a case inside one.
        level assert that a receive output's TREADY input is high, and that a
        receive input's TREADY is high out of reset.
      - every top-level test (``lve_tb_top`` assertion and scoreboard check)
+   * - G1
+     - On one 25G port a repair takes an idle merge slot and leaves two empty
+       slots, an aged command and its bubble take the next two, and receive
+       ops of 8-byte fragments started at cycles 0, 2 and 5 go first. A
+       transmit op whose beat arrived at cycle 0 enters the merge at cycle 7,
+       which leaves about 2 cycles of block-0 slack, and at a beat a cycle
+       every later block of the fragment inherits it.
+     - deadline miss
+     - GFIX1
+     - GTEST1
+   * - G2
+     - 8-byte receive fragments at the 25G contract rate start 18 packets in
+       the 48 cycles before the first one leaves, so 16 receive records,
+       decisions and ring slots run out on legal traffic.
+     - data loss
+     - Receive records, decisions and ring are sized from the densest legal
+       receive traffic: 24 entries each in the 25G build.
+     - GTEST2
+   * - G3
+     - Four receive ports can present a block each in one cycle, and a
+       realigned tail two beats of one port a cycle apart, so a backlog bound
+       built on the average receive demand is optimistic.
+     - minor
+     - GFIX3
+     - GTEST3
+   * - G4
+     - With frames of at most 524,280 bytes the next free index never reaches
+       2^16, so the roll-over to (f + 1, 0) is a branch that no test reaches.
+     - minor
+     - The roll-over is gone. The index is 16 bits, a cleared mark is (0, 0)
+       in place of a valid bit, and an assertion states that the next index
+       stays below 2^16.
+     - ``test-top-max_frame`` (every build); ``test-port_ctrl`` end-of-frame
+       case; ``make formal`` (reuse guard jobs with the 16-bit index)
