@@ -42,8 +42,10 @@ module lve_combine #(
   localparam int unsigned RING_PTR_W = $clog2(RING_DEPTH);
   localparam int unsigned RING_COUNT_W = $clog2(RING_DEPTH + 1);
   localparam int unsigned RECORD_PTR_W = $clog2(RECORDS);
-  localparam int unsigned BEAT_W = $bits(beat_t);
-  localparam int unsigned HALF_W = BLOCK_W / 2;
+  localparam int unsigned LANES = CFG.beat_bytes;
+  localparam int unsigned PAYLOAD_W = 8 * LANES;
+  localparam bit HALF_BLOCKS = PAYLOAD_W < BLOCK_W;  // a block spans an even and an odd beat
+  localparam int unsigned ENTRY_W = PAYLOAD_W + LANES + 5 + REC_W + (HALF_BLOCKS ? 1 : 0);
 
   // The read stage and the output register take two of the cycles inside.
   localparam int unsigned RELEASE_DELAY = CFG.latency - INTAKE_BEAT_DELAY - 2;
@@ -56,24 +58,71 @@ module lve_combine #(
 
   localparam int unsigned RECORD_W = $bits(record_t);
   localparam logic [FIFO_PTR_W-1:0] FIFO_LAST = FIFO_PTR_W'(FIFO_DEPTH - 1);
+  localparam logic [RING_PTR_W-1:0] RING_LAST = RING_PTR_W'(RING_DEPTH - 1);
 
   logic tready;
   logic unused_inputs;
 
-  // A receive output is never stalled, and its TREADY is tied high outside.
+  // A receive output is never stalled, so its TREADY is ignored here.
   assign tready = TRANSMIT ? m_tready_i : 1'b1;
-  assign unused_inputs = ^{stamp_i, dec_i.key, dec_i.fcnt, dec_i.index0, dec_i.desc};
+  assign unused_inputs = ^{stamp_i, dec_i.key, dec_i.fcnt, dec_i.index0, dec_i.desc, m_tready_i};
 
   // DELAY FIFO
+  // An entry holds only the lanes of the build's beat, and the odd flag only
+  // where a block spans two beats.
   logic [  FIFO_PTR_W-1:0] write_ptr_q;
   logic [  FIFO_PTR_W-1:0] read_ptr_q;
   logic [FIFO_COUNT_W-1:0] fifo_count_q;
-  logic [      BEAT_W-1:0] held_bits;
+  logic [     ENTRY_W-1:0] entry_in;
+  logic [     ENTRY_W-1:0] held_bits;
   logic                    pop;
+  beat_t                   beat;
+  logic                    unused_lanes;
+
+  if (HALF_BLOCKS) begin : g_half_entry
+    assign entry_in = {
+      beat_i.data[PAYLOAD_W-1:0],
+      beat_i.keep[LANES-1:0],
+      beat_i.first,
+      beat_i.last,
+      beat_i.mark,
+      beat_i.len_err,
+      beat_i.contract,
+      beat_i.record,
+      beat_i.odd
+    };
+
+    always_comb begin
+      beat = '0;
+      {beat.data[PAYLOAD_W-1:0], beat.keep[LANES-1:0], beat.first, beat.last, beat.mark,
+       beat.len_err, beat.contract, beat.record, beat.odd} = held_bits;
+    end
+
+    assign unused_lanes = ^{beat_i.data[DATA_W-1:PAYLOAD_W], beat_i.keep[KEEP_W-1:LANES]};
+  end else begin : g_block_entry
+    assign entry_in = {
+      beat_i.data[PAYLOAD_W-1:0],
+      beat_i.keep[LANES-1:0],
+      beat_i.first,
+      beat_i.last,
+      beat_i.mark,
+      beat_i.len_err,
+      beat_i.contract,
+      beat_i.record
+    };
+
+    always_comb begin
+      beat = '0;
+      {beat.data[PAYLOAD_W-1:0], beat.keep[LANES-1:0], beat.first, beat.last, beat.mark,
+       beat.len_err, beat.contract, beat.record} = held_bits;
+    end
+
+    assign unused_lanes = beat_i.odd;
+  end
 
   lve_ram_1r1w #(
       .DEPTH(FIFO_DEPTH),
-      .WIDTH(BEAT_W)
+      .WIDTH(ENTRY_W)
   ) u_delay (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -82,7 +131,7 @@ module lve_combine #(
       .rd_data_o(held_bits),
       .wr_en_i  (beat_valid_i),
       .wr_addr_i(write_ptr_q),
-      .wr_data_i(beat_i)
+      .wr_data_i(entry_in)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -192,39 +241,54 @@ module lve_combine #(
   end
 
   // KEYSTREAM RING
-  logic [     BLOCK_W-1:0] ring_q        [RING_DEPTH];
   logic [  RING_DEPTH-1:0] arrived_q;
   logic [  RING_DEPTH-1:0] discarded_q;
   logic [  RING_PTR_W-1:0] consume_ptr_q;
+  logic [  RING_PTR_W-1:0] consume_next_q;
   logic [  RING_PTR_W-1:0] free_ptr_q;
   logic [RING_COUNT_W-1:0] passed_q;
   logic                    consume;
   logic                    free;
   logic [  RING_PTR_W-1:0] ks_index;
   logic [  RING_PTR_W-1:0] discard_index;
+  logic [  RING_PTR_W-1:0] ring_read_ptr;
+  logic [     BLOCK_W-1:0] ring_word;
 
   assign ks_index = RING_PTR_W'(ks_slot_i);
   assign discard_index = RING_PTR_W'(discard_slot_i);
   assign free = (passed_q != '0) && (arrived_q[free_ptr_q] || discarded_q[free_ptr_q]);
 
-  always_ff @(posedge clk_i) begin
-    if (ks_valid_i) begin
-      ring_q[ks_index] <= ks_i;
-    end
-  end
+  // The ring is read with the FIFO, at the slot the popped beat will find
+  // at the head: the next one when the beat in the read stage consumes.
+  assign ring_read_ptr = consume ? consume_next_q : consume_ptr_q;
+
+  lve_ram_1r1w #(
+      .DEPTH(RING_DEPTH),
+      .WIDTH(BLOCK_W)
+  ) u_ring (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_en_i  (pop),
+      .rd_addr_i(ring_read_ptr),
+      .rd_data_o(ring_word),
+      .wr_en_i  (ks_valid_i),
+      .wr_addr_i(ks_index),
+      .wr_data_i(ks_i)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      arrived_q     <= '0;
-      discarded_q   <= '0;
-      consume_ptr_q <= '0;
-      free_ptr_q    <= '0;
-      passed_q      <= '0;
+      arrived_q      <= '0;
+      discarded_q    <= '0;
+      consume_ptr_q  <= '0;
+      consume_next_q <= RING_PTR_W'(1);
+      free_ptr_q     <= '0;
+      passed_q       <= '0;
     end else begin
       if (free) begin
         arrived_q[free_ptr_q]   <= 1'b0;
         discarded_q[free_ptr_q] <= 1'b0;
-        free_ptr_q              <= free_ptr_q + 1'b1;
+        free_ptr_q              <= (free_ptr_q == RING_LAST) ? '0 : free_ptr_q + 1'b1;
       end
       if (ks_valid_i) begin
         arrived_q[ks_index] <= 1'b1;
@@ -233,20 +297,49 @@ module lve_combine #(
         discarded_q[discard_index] <= 1'b1;
       end
       if (consume) begin
-        consume_ptr_q <= consume_ptr_q + 1'b1;
+        consume_ptr_q  <= consume_next_q;
+        consume_next_q <= (consume_next_q == RING_LAST) ? '0 : consume_next_q + 1'b1;
       end
       passed_q <= passed_q + RING_COUNT_W'(consume) - RING_COUNT_W'(free);
     end
   end
 
+  // RING BYPASS
+  // The RAM returns the old word for a slot written in the cycle of the read,
+  // and a beat held in the read stage may see its block arrive after the
+  // read. Either block is caught here from the write port.
+  logic               catch_block;
+  logic               caught_q;
+  logic [BLOCK_W-1:0] caught_block_q;
+  logic [BLOCK_W-1:0] ks_block;
+
+  assign catch_block = ks_valid_i && (consume ? (ks_index == consume_next_q) :
+                                                (ks_index == consume_ptr_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      caught_q <= 1'b0;
+    end else if (catch_block) begin
+      caught_q <= 1'b1;
+    end else if (pop) begin
+      caught_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (catch_block) begin
+      caught_block_q <= ks_i;
+    end
+  end
+
+  assign ks_block = caught_q ? caught_block_q : ring_word;
+
   // READ STAGE
-  beat_t   beat;
   record_t record;
   logic    s1_valid_q;
   logic    s1_advance;
   logic    s2_ready;
 
-  assign beat   = beat_t'(held_bits);
   assign record = record_t'(record_bits);
 
   // Fragment in progress
@@ -257,7 +350,6 @@ module lve_combine #(
   logic                          frag_discard_q;
   logic        [      LEN_W-1:0] sent_q;
   logic        [      LEN_W-1:0] dropped_q;
-  logic        [     HALF_W-1:0] ks_low_q;
 
   logic                          fragment;
   logic                          opens;
@@ -270,7 +362,7 @@ module lve_combine #(
   logic        [      LEN_W-1:0] dropped_before;
   logic        [      LEN_W-1:0] sent_next;
   logic        [      LEN_W-1:0] dropped_next;
-  logic        [      LEN_W-1:0] beat_bytes;
+  logic        [      LEN_W-1:0] kept_bytes;
   logic                          ending;
   logic                          block_start;
   logic                          hit;
@@ -278,9 +370,9 @@ module lve_combine #(
   logic                          emit;
   logic                          emit_null;
   logic                          emit_data;
-  logic        [     HALF_W-1:0] ks_half;
-  logic        [     DATA_W-1:0] ks_lanes;
-  logic        [     DATA_W-1:0] keep_mask;
+  logic        [  PAYLOAD_W-1:0] ks_bytes;
+  logic        [  PAYLOAD_W-1:0] ks_lanes;
+  logic        [  PAYLOAD_W-1:0] keep_mask;
   lve_desc_t                     desc_out;
 
   assign fragment       = !beat.mark;
@@ -292,17 +384,31 @@ module lve_combine #(
   assign sent_before    = opens ? '0 : sent_q;
   assign dropped_before = opens ? '0 : dropped_q;
   assign ending         = beat.last || beat.len_err || beat.contract;
-  assign beat_bytes     = LEN_W'($countones(beat.keep));
+  assign kept_bytes     = LEN_W'($countones(beat.keep[LANES-1:0]));
 
   assign block_start    = fragment && (action == ACT_CRYPT) && !beat.odd && !beat.contract;
   assign hit            = arrived_q[consume_ptr_q];
   assign miss           = block_start && !hit && !discarding;
-  assign ks_half        = beat.odd ? ks_low_q : ring_q[consume_ptr_q][BLOCK_W-1:HALF_W];
 
-  // Keystream byte 0 sits in the top byte of a half and goes to lane 0.
+  // An odd beat takes the low half of the block its even beat consumed.
+  if (HALF_BLOCKS) begin : g_half_keystream
+    logic [PAYLOAD_W-1:0] ks_low_q;
+
+    always_ff @(posedge clk_i) begin
+      if (consume) begin
+        ks_low_q <= ks_block[PAYLOAD_W-1:0];
+      end
+    end
+
+    assign ks_bytes = beat.odd ? ks_low_q : ks_block[BLOCK_W-1-:PAYLOAD_W];
+  end else begin : g_block_keystream
+    assign ks_bytes = ks_block;
+  end
+
+  // Keystream byte 0 sits in the top byte and goes to lane 0.
   always_comb begin
-    for (int lane = 0; lane < KEEP_W; lane++) begin
-      ks_lanes[8*lane+:8]  = ks_half[HALF_W-8-8*lane+:8];
+    for (int lane = 0; lane < LANES; lane++) begin
+      ks_lanes[8*lane+:8]  = ks_bytes[PAYLOAD_W-8-8*lane+:8];
       keep_mask[8*lane+:8] = {8{beat.keep[lane]}};
     end
   end
@@ -331,8 +437,8 @@ module lve_combine #(
   end
 
   assign emit = !fragment || emit_null || emit_data;
-  assign sent_next = sent_before + (emit_data ? beat_bytes : '0);
-  assign dropped_next = dropped_before + (emit_data ? '0 : beat_bytes);
+  assign sent_next = sent_before + (emit_data ? kept_bytes : '0);
+  assign dropped_next = dropped_before + (emit_data ? '0 : kept_bytes);
   assign frag_end = s1_advance && fragment && ending;
   assign frag_owner = RECORD_PTR_W'(beat.record);
   assign consume = s1_advance && block_start;
@@ -381,12 +487,12 @@ module lve_combine #(
       frag_record_q <= beat.record;
       frag_desc_q   <= record.desc;
     end
-    if (consume) begin
-      ks_low_q <= ring_q[consume_ptr_q][HALF_W-1:0];
-    end
   end
 
   // OUTPUT REGISTER
+  logic [PAYLOAD_W-1:0] out_data_q;
+  logic [    LANES-1:0] out_keep_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       m_tvalid_o <= 1'b0;
@@ -402,20 +508,24 @@ module lve_combine #(
   always_ff @(posedge clk_i) begin
     if (s1_advance && emit) begin
       if (!fragment) begin
-        m_tdata_o      <= '0;
-        m_tkeep_o      <= '0;
+        out_data_q     <= '0;
+        out_keep_q     <= '0;
         m_tuser_o.bits <= TUSER_W'(beat.data);
       end else if (emit_null) begin
-        m_tdata_o      <= '0;
-        m_tkeep_o      <= '0;
+        out_data_q     <= '0;
+        out_keep_q     <= '0;
         m_tuser_o.desc <= desc_out;
       end else begin
-        m_tdata_o      <= (beat.data ^ ((action == ACT_CRYPT) ? ks_lanes : '0)) & keep_mask;
-        m_tkeep_o      <= beat.keep;
+        out_data_q     <= (beat.data[PAYLOAD_W-1:0] ^ ((action == ACT_CRYPT) ? ks_lanes : '0))
+            & keep_mask;
+        out_keep_q     <= beat.keep[LANES-1:0];
         m_tuser_o.desc <= desc_out;
       end
     end
   end
+
+  assign m_tdata_o = DATA_W'(out_data_q);
+  assign m_tkeep_o = KEEP_W'(out_keep_q);
 
   // CREDITS AND EVENTS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -508,6 +618,31 @@ module lve_combine #(
   pointers_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(read_ptr_q) < FIFO_DEPTH && 32'(write_ptr_q) < FIFO_DEPTH);
+
+  ring_pointers_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(consume_ptr_q) < RING_DEPTH && 32'(free_ptr_q) < RING_DEPTH
+    && consume_next_q == ((consume_ptr_q == RING_LAST) ? '0 : consume_ptr_q + 1'b1));
+
+  // A copy of the ring in flops with a plain read shows that the RAM read and
+  // the bypass give a consumed slot its block.
+  logic [BLOCK_W-1:0] ring_copy_q[RING_DEPTH];
+
+  always_ff @(posedge clk_i) begin
+    if (ks_valid_i) begin
+      ring_copy_q[ks_index] <= ks_i;
+    end
+  end
+
+  block_read_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && block_start && hit |-> ks_block == ring_copy_q[consume_ptr_q]);
+
+  // Lanes past the build's beat carry nothing, and only a block of two beats
+  // has an odd one.
+  beat_lanes_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_valid_i |-> (32'(beat_i.keep) >> LANES) == 0 && (HALF_BLOCKS || !beat_i.odd));
 `endif
 
 endmodule
