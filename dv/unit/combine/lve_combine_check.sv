@@ -15,26 +15,38 @@ module lve_combine_check #(
 
   localparam bit TRANSMIT = dir_is_tx(CFG.role, DIR);
   localparam string NAME = {
-    (CFG.role == ROLE_ONU) ? "ONU " : "OLT ", (DIR == DIR_DS) ? "DS" : "US"
+    (CFG.role == ROLE_ONU) ? "ONU " : "OLT ",
+    (DIR == DIR_DS) ? "DS" : "US",
+    (CFG.beat_bytes == 16) ? " 25G" : ""
   };
+  localparam int LANES = CFG.beat_bytes;
+  localparam bit HALF_BLOCKS = LANES < 16;
   localparam int FIFO_DEPTH = cfg_fifo_depth(CFG, DIR);
   localparam int RING_DEPTH = cfg_ring_depth(CFG, DIR);
   localparam int RECORDS = cfg_records(CFG, DIR);
   localparam int INSIDE = CFG.latency - INTAKE_BEAT_DELAY;
-  // Last write cycle, after a beat's write, that its block is promised to
-  // reach; one cycle later is not promised, two later is a miss.
-  localparam int LAST_IN_TIME = INSIDE - 3;
+  // Last write cycle, after a beat's write, that its block reaches in time
+  // when the sink does not stall. It is the cycle of the ring read.
+  localparam int LAST_IN_TIME = INSIDE - 2;
   localparam int FIRST_LATE = INSIDE - 1;
   // Transmit sink holds fall in this window of cycles, and beats due in it or
   // shortly after are checked for order and content only.
   localparam int STALL_START = PACKETS * 5;
   localparam int STALL_STOP = PACKETS * 12;
   localparam int SETTLE = 300;
+  // Before them the sink is held only for a few cycles at a time, each hold
+  // keeping a beat in the read stage while its block arrives.
+  localparam int HOLD_START = PACKETS * 3;
+  localparam int HOLD_STOP = PACKETS * 4;
+  // Packets of this range come back to back, all encrypted, with every block
+  // delivered a fixed time after its beat.
+  localparam int STEADY_FIRST = PACKETS / 10;
+  localparam int STEADY_LAST = PACKETS / 10 + 60;
 
   typedef struct packed {
-    logic [31:0] due;
-    logic [63:0] data;
-    logic [7:0]  keep;
+    logic [31:0]       due;
+    logic [DATA_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
     logic        last;
     lve_tuser_t  user;
   } expected_t;
@@ -118,9 +130,17 @@ module lve_combine_check #(
   int            kind_counts    [string];
 
   int            held;
+  bit            hold_cycles    [int];
+  int            last_data_write;
+  int            last_hold;
+  bit            steady;
+  bit            last_widths    [int];
+  int            run;
+  int            longest_run;
 
   function automatic bit exact(int due);
-    return !TRANSMIT || due < STALL_START || due > STALL_STOP + SETTLE;
+    return !TRANSMIT || !(due inside {[HOLD_START : HOLD_STOP + SETTLE],
+                                      [STALL_START : STALL_STOP + SETTLE]});
   endfunction
 
   task automatic fail(string what);
@@ -128,23 +148,31 @@ module lve_combine_check #(
     errors_o++;
   endtask
 
-  function automatic logic [7:0] low_mask(int lanes);
-    return 8'((1 << lanes) - 1);
+  function automatic logic [DATA_W-1:0] random_payload();
+    logic [DATA_W-1:0] data = {$urandom(), $urandom(), $urandom(), $urandom()};
+    return data & ((DATA_W'(1) << (8 * LANES)) - 1'b1);
+  endfunction
+
+  function automatic logic [KEEP_W-1:0] low_mask(int lanes);
+    return KEEP_W'((1 << lanes) - 1);
   endfunction
 
   // Keystream byte j of a block is the j-th byte of its big-endian form.
-  function automatic logic [63:0] apply_keystream(logic [63:0] data, logic [127:0] block, bit odd);
+  function automatic logic [DATA_W-1:0] apply_keystream(logic [DATA_W-1:0] data,
+                                                        logic [127:0] block, bit odd);
     byte unsigned stream[16];
-    logic [63:0] result;
+    logic [DATA_W-1:0] result;
     stream = {>>8{block}};
-    for (int lane = 0; lane < 8; lane++) begin
+    result = data;
+    for (int lane = 0; lane < LANES; lane++) begin
       result[lane*8+:8] = data[lane*8+:8] ^ stream[(odd?8 : 0)+lane];
     end
     return result;
   endfunction
 
-  function automatic logic [63:0] zero_outside(logic [63:0] data, logic [7:0] keep);
-    for (int lane = 0; lane < 8; lane++) begin
+  function automatic logic [DATA_W-1:0] zero_outside(logic [DATA_W-1:0] data,
+                                                     logic [KEEP_W-1:0] keep);
+    for (int lane = 0; lane < KEEP_W; lane++) begin
       if (!keep[lane]) data[lane*8+:8] = '0;
     end
     return data;
@@ -194,7 +222,8 @@ module lve_combine_check #(
     bit        length_fault;
     lve_desc_t desc;
 
-    if ($urandom_range(99) < 10) begin
+    steady = packets >= STEADY_FIRST && packets < STEADY_LAST && cycle < HOLD_START - 4 * INSIDE;
+    if (!steady && $urandom_range(99) < 10) begin
       lve_beat_t mark;
       mark = '0;
       mark.data = {$urandom(), $urandom()};
@@ -210,11 +239,11 @@ module lve_combine_check #(
     kind = $urandom_range(99);
     length = (kind < 70) ?
         $urandom_range(64, 1) : (kind < 95) ? $urandom_range(400, 65) : $urandom_range(1500, 401);
-    beats = (length + 7) / 8;
+    beats = (length + LANES - 1) / LANES;
     cut_at = beats;
     length_fault = 1'b0;
     contract = 1'b0;
-    kind = $urandom_range(99);
+    kind = steady ? 99 : $urandom_range(99);
     if (kind < 10) begin
       length_fault = 1'b1;
       cut_at = $urandom_range(beats - 1, 0);
@@ -238,7 +267,7 @@ module lve_combine_check #(
     frag_decision.key = {$urandom(), $urandom(), $urandom(), $urandom()};
     frag_decision.fcnt = {$urandom(), $urandom()};
     frag_decision.index0 = CB_INDEX_W'($urandom());
-    kind = $urandom_range(99);
+    kind = steady ? 0 : $urandom_range(99);
     if (kind < 55) begin
       frag_decision.action = ACT_CRYPT;
       frag_decision.err = ERR_NONE;
@@ -260,11 +289,12 @@ module lve_combine_check #(
     for (int index = 0; index <= cut_at && index < beats; index++) begin
       lve_beat_t input_beat;
       input_beat = '0;
-      input_beat.data = {$urandom(), $urandom()};
-      input_beat.keep = (index == beats - 1 && length % 8 != 0) ? low_mask(length % 8) : 8'hff;
+      input_beat.data = random_payload();
+      input_beat.keep = (index == beats - 1 && length % LANES != 0) ?
+          low_mask(length % LANES) : low_mask(LANES);
       input_beat.first = (index == 0);
       input_beat.record = REC_W'(frag_decision.record);
-      input_beat.odd = index % 2;
+      input_beat.odd = HALF_BLOCKS && index % 2 == 1;
       if (contract && index == cut_at) begin
         input_beat.contract = 1'b1;
         input_beat.keep = '0;
@@ -272,7 +302,7 @@ module lve_combine_check #(
       end else if (length_fault && index == cut_at) begin
         input_beat.len_err = 1'b1;
         input_beat.last = 1'($urandom_range(1));
-        if (index < beats - 1) input_beat.keep = low_mask($urandom_range(8, 1));
+        if (index < beats - 1) input_beat.keep = low_mask($urandom_range(LANES, 1));
       end else if (index == beats - 1) begin
         input_beat.last = 1'b1;
       end
@@ -301,7 +331,7 @@ module lve_combine_check #(
       expected.data = '0;
       expected.keep = '0;
       expected.last = 1'b1;
-      expected.user.bits = input_beat.data;
+      expected.user.bits = TUSER_W'(input_beat.data);
       outputs.push_back(expected);
       return;
     end
@@ -321,9 +351,30 @@ module lve_combine_check #(
       logic [RING_W-1:0] slot = RING_W'(next_slot);
       next_slot = (next_slot + 1) % RING_DEPTH;
       ring_credits--;
-      choice = (!TRANSMIT || cycle < STALL_START - 2 * INSIDE || cycle > STALL_STOP + SETTLE)
-          ? $urandom_range(99) : 99;
-      if (!TRANSMIT && choice < 3) begin
+      choice = exact(cycle) && exact(cycle + 2 * INSIDE) ? $urandom_range(99) : 99;
+      if (steady) choice = 99;
+      if (steady) begin
+        // One block a cycle, each written in the cycle its beat is read
+        at  = place(cycle + LAST_IN_TIME, cycle + LAST_IN_TIME, slot, 1'b0);
+        hit = (at <= cycle + LAST_IN_TIME);
+        if (!hit) begin
+          deliveries.delete(at);
+          at = place(cycle + FIRST_LATE, cycle + FIRST_LATE + 60, slot, 1'b0);
+        end else begin
+          current_block = deliveries[at].block;
+        end
+      end else if (TRANSMIT && choice == 99 && !input_beat.first && !frag_cut
+                   && last_data_write == cycle - 1 && cycle > HOLD_START
+                   && cycle < HOLD_STOP - INSIDE && cycle > last_hold + 2 * INSIDE) begin
+        // The block comes after the read, while the beat waits behind its
+        // predecessor, which the sink holds from its due cycle on.
+        at = place(cycle + FIRST_LATE, cycle + FIRST_LATE + 3, slot, 1'b0);
+        for (int held_cycle = cycle + FIRST_LATE; held_cycle <= at; held_cycle++)
+          hold_cycles[held_cycle] = 1'b1;
+        last_hold = cycle;
+        current_block = deliveries[at].block;
+        kind_counts["block while held"]++;
+      end else if (!TRANSMIT && choice < 3) begin
         at  = place(cycle + 1, cycle + 60, slot, 1'b1);
         hit = 1'b0;
         kind_counts["discarded block"]++;
@@ -331,6 +382,13 @@ module lve_combine_check #(
         at  = place(cycle + FIRST_LATE, cycle + FIRST_LATE + 60, slot, 1'b0);
         hit = 1'b0;
         kind_counts["late block"]++;
+      end else if (choice < 12) begin
+        at  = place(cycle + LAST_IN_TIME, cycle + LAST_IN_TIME, slot, 1'b0);
+        hit = (at <= cycle + LAST_IN_TIME);
+        if (hit) begin
+          current_block = deliveries[at].block;
+          kind_counts["block in the read cycle"]++;
+        end
       end else begin
         at  = place(cycle + 1, cycle + LAST_IN_TIME - 6, slot, 1'b0);
         hit = (at <= cycle + LAST_IN_TIME);
@@ -363,7 +421,7 @@ module lve_combine_check #(
         outputs.push_back(expected);
       end
     end else begin
-      logic [63:0] data = input_beat.data;
+      logic [DATA_W-1:0] data = input_beat.data;
       if (frag_decision.action == ACT_CRYPT)
         data = apply_keystream(data, current_block, input_beat.odd);
       if (input_beat.len_err && frag_class == ERR_NONE) frag_class = ERR_LENGTH;
@@ -373,6 +431,8 @@ module lve_combine_check #(
       expected.user = user_of(frag_decision.desc, ending, frag_class);
       outputs.push_back(expected);
       frag_sent += bytes;
+      last_data_write = cycle;
+      if (ending && !input_beat.len_err) last_widths[bytes] = 1'b1;
     end
 
     if (ending) begin
@@ -387,6 +447,42 @@ module lve_combine_check #(
         kind_counts[(frag_decision.action==ACT_DROP)?"dropped by decision" : "flagged"]++;
     end
   endtask
+
+  // KEYSTREAM PRESENCE
+  // An encrypted beat leaves only with its block in the ring. Slots are
+  // tracked here from the ports, with pointers that wrap at the ring depth.
+  bit [RING_DEPTH-1:0] present_q;
+  int                  free_slot_q;
+  int                  consume_slot_q;
+  bit                  consumed_present_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      present_q          <= '0;
+      free_slot_q        <= 0;
+      consume_slot_q     <= 0;
+      consumed_present_q <= 1'b0;
+    end else begin
+      if (ring_free) begin
+        present_q[free_slot_q] <= 1'b0;
+        free_slot_q            <= (free_slot_q + 1) % RING_DEPTH;
+      end
+      if (ks_valid) present_q[int'(ks_slot)] <= 1'b1;
+      if (dut.consume) begin
+        consume_slot_q     <= (consume_slot_q + 1) % RING_DEPTH;
+        consumed_present_q <= present_q[consume_slot_q];
+      end
+    end
+  end
+
+  crypt_keyed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dut.s1_advance && dut.emit_data && dut.action == ACT_CRYPT |->
+      (dut.beat.odd ? consumed_present_q : present_q[consume_slot_q]));
+
+  drop_silent_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dut.s1_advance && dut.fragment && dut.action == ACT_DROP |-> !dut.emit);
 
   // STIMULUS AND CHECK
   initial begin
@@ -414,6 +510,11 @@ module lve_combine_check #(
     stall_end = 0;
     dec_last = 0;
     held = 0;
+    last_data_write = -10;
+    last_hold = 0;
+    steady = 1'b0;
+    run = 0;
+    longest_run = 0;
 
     @(posedge rst_ni);
     forever begin
@@ -426,7 +527,8 @@ module lve_combine_check #(
       if (record_free) record_credits++;
       if (ring_free) ring_credits++;
 
-      // Sink readiness: long holds in the middle third, short ones later
+      // Sink readiness: long and short holds in the stall window, planned
+      // ones in the hold window
       if (TRANSMIT) begin
         if (cycle >= STALL_START && cycle < STALL_STOP) begin
           if (cycle >= stall_end && $urandom_range(999) < 4)
@@ -434,6 +536,10 @@ module lve_combine_check #(
           m_tready = (cycle >= stall_end) && $urandom_range(99) < 80;
         end else begin
           m_tready = 1'b1;
+        end
+        if (hold_cycles.exists(cycle)) begin
+          m_tready = 1'b0;
+          hold_cycles.delete(cycle);
         end
       end else begin
         m_tready = 1'($urandom_range(1));
@@ -491,17 +597,13 @@ module lve_combine_check #(
 
       // Inputs of this cycle
       beat_valid = 1'b0;
-      if (planned.size() == 0 && packets < PACKETS && record_credits > 0 && $urandom_range(
-              99
-          ) < 70) begin
+      if (planned.size() == 0 && packets < PACKETS && record_credits > 0
+          && (steady || $urandom_range(99) < 70)) begin
         new_packet();
         packets++;
       end
-      if (planned.size() > 0 && fifo_credits > 0 && (!needs_slot(
-              planned[0]
-          ) || ring_credits > 0) && $urandom_range(
-              99
-          ) < 90) begin
+      if (planned.size() > 0 && fifo_credits > 0 && (!needs_slot(planned[0]) || ring_credits > 0)
+          && (steady || $urandom_range(99) < 90)) begin
         beat_valid = 1'b1;
         beat = planned.pop_front();
         write_beat(beat);
@@ -525,6 +627,10 @@ module lve_combine_check #(
         discard_slot = discards[cycle].slot;
         discards.delete(cycle);
       end
+
+      // Cycles in a row with a block written, a slot freed and a beat read
+      run = (ks_valid && ring_free && fifo_pop) ? run + 1 : 0;
+      if (run > longest_run) longest_run = run;
 
       if (packets >= PACKETS && planned.size() == 0 && outputs.size() == 0 && stats.size() == 0
           && deliveries.size() == 0 && discards.size() == 0) begin
@@ -561,6 +667,15 @@ module lve_combine_check #(
       fail($sformatf("%0d ring credits of %0d", ring_credits, RING_DEPTH));
     else checks_o++;
     if (TRANSMIT && held < 1000) fail($sformatf("only %0d beats were held by the sink", held));
+    if (TRANSMIT && !kind_counts.exists("block while held"))
+      fail("no block arrived while its beat was held");
+    if (!kind_counts.exists("block in the read cycle"))
+      fail("no block arrived in the cycle of its ring read");
+    if (TRANSMIT && !HALF_BLOCKS && longest_run < 32)
+      fail($sformatf("a block a cycle was sustained for only %0d cycles", longest_run));
+    for (int bytes = 1; bytes <= LANES; bytes++)
+      if (!last_widths.exists(bytes)) fail($sformatf("no last beat of %0d bytes", bytes));
+    $display("%s longest run of a block a cycle: %0d cycles", NAME, longest_run);
     if (!kind_counts.exists("ERR_DEADLINE")) fail("no fragment missed a keystream deadline");
     if (!kind_counts.exists("dropped by decision")) fail("no faulty fragment was dropped");
     if (TRANSMIT == kind_counts.exists("flagged"))

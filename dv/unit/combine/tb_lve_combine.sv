@@ -1,10 +1,10 @@
-// Testbench of the combine units of both directions in the OLT and ONU roles.
+// Testbench of the combine units of both directions in the OLT, ONU and 25G OLT builds.
 module tb_lve_combine;
 
   import lve_pkg::*;
 
   localparam int PERIOD = 4;
-  localparam int UNITS = 4;
+  localparam int UNITS = 6;
 
   logic             clk;
   logic             rst_n;
@@ -26,10 +26,11 @@ module tb_lve_combine;
   end
 
   // UNITS
-  // Unit u is direction u % 2 of the OLT for u < 2 and of the ONU after.
+  // Unit u is direction u % 2 of the OLT (u < 2), the ONU (u < 4) or the
+  // 25G OLT.
   for (genvar unit = 0; unit < UNITS; unit++) begin : g_units
     lve_combine_check #(
-        .CFG((unit < 2) ? LVE_CFG_DEFAULT : LVE_CFG_ONU),
+        .CFG((unit < 2) ? LVE_CFG_DEFAULT : (unit < 4) ? LVE_CFG_ONU : LVE_CFG_25G),
         .DIR(lve_dir_e'(unit % 2))
     ) u_check (
         .clk_i   (clk),
