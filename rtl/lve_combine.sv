@@ -259,7 +259,8 @@ module lve_combine #(
   assign free = (passed_q != '0) && (arrived_q[free_ptr_q] || discarded_q[free_ptr_q]);
 
   // The ring is read with the FIFO, at the slot the popped beat will find
-  // at the head: the next one when the beat in the read stage consumes.
+  // at the head, which is the next one when the beat in the read stage
+  // consumes.
   assign ring_read_ptr = consume ? consume_next_q : consume_ptr_q;
 
   lve_ram_1r1w #(
