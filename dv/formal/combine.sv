@@ -26,6 +26,7 @@ module lve_combine_formal_check
   localparam int unsigned FIFO_DEPTH = cfg_fifo_depth(CFG, DIR);
   localparam int unsigned RING_PTR_W = $clog2(RING_DEPTH);
   localparam int unsigned CREDIT_W = $clog2(FIFO_DEPTH + 1);
+  localparam logic [RING_PTR_W-1:0] RING_LAST = RING_PTR_W'(RING_DEPTH - 1);
 
   logic               m_tvalid;
   logic [ DATA_W-1:0] m_tdata;
@@ -69,7 +70,8 @@ module lve_combine_formal_check
 
   // KEYSTREAM PRESENCE
   // A slot holds a block from its write until the unit returns it, and the
-  // returns come in slot order. A discarded slot holds none.
+  // returns come in slot order, wrapping at any depth. A discarded slot holds
+  // none.
   logic [RING_DEPTH-1:0] present_q;
   logic [RING_DEPTH-1:0] discarded_q;
   logic [RING_PTR_W-1:0] free_ptr_q;
@@ -87,7 +89,7 @@ module lve_combine_formal_check
       if (ring_free) begin
         present_q[free_ptr_q]   <= 1'b0;
         discarded_q[free_ptr_q] <= 1'b0;
-        free_ptr_q              <= free_ptr_q + 1'b1;
+        free_ptr_q              <= (free_ptr_q == RING_LAST) ? '0 : free_ptr_q + 1'b1;
       end
       if (ks_valid_i) begin
         present_q[RING_PTR_W'(ks_slot_i)] <= 1'b1;
@@ -96,7 +98,7 @@ module lve_combine_formal_check
         discarded_q[RING_PTR_W'(discard_slot_i)] <= 1'b1;
       end
       if (u_combine.consume) begin
-        consume_ptr_q      <= consume_ptr_q + 1'b1;
+        consume_ptr_q      <= (consume_ptr_q == RING_LAST) ? '0 : consume_ptr_q + 1'b1;
         consumed_present_q <= present_q[consume_ptr_q];
       end
     end
@@ -270,79 +272,4 @@ module lve_combine_formal
   );
 
 endmodule
-`else
-
-// SIMULATION TWIN
-// The same property as a concurrent assertion, bound into every instance.
-module lve_combine_sva
-  import lve_pkg::*;
-#(
-    parameter bit          TRANSMIT   = 1'b1,
-    parameter int unsigned RING_DEPTH = 2,
-    parameter int unsigned RING_PTR_W = 1
-) (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input logic                  ks_valid_i,
-    input logic [    RING_W-1:0] ks_slot_i,
-    input logic                  ring_free_o,
-    input logic                  consume,
-    input logic                  due,
-    input logic                  pop,
-    input logic                  s1_advance,
-    input logic                  fragment,
-    input logic                  emit,
-    input logic                  emit_data,
-    input lve_action_e           action,
-    input lve_beat_t             beat
-);
-
-  logic [RING_DEPTH-1:0] present_q;
-  logic [RING_PTR_W-1:0] free_ptr_q;
-  logic [RING_PTR_W-1:0] consume_ptr_q;
-  logic                  consumed_present_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      present_q          <= '0;
-      free_ptr_q         <= '0;
-      consume_ptr_q      <= '0;
-      consumed_present_q <= 1'b0;
-    end else begin
-      if (ring_free_o) begin
-        present_q[free_ptr_q] <= 1'b0;
-        free_ptr_q            <= free_ptr_q + 1'b1;
-      end
-      if (ks_valid_i) begin
-        present_q[RING_PTR_W'(ks_slot_i)] <= 1'b1;
-      end
-      if (consume) begin
-        consume_ptr_q      <= consume_ptr_q + 1'b1;
-        consumed_present_q <= present_q[consume_ptr_q];
-      end
-    end
-  end
-
-  crypt_keyed_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s1_advance && emit_data && action == ACT_CRYPT |->
-      (beat.odd ? consumed_present_q : present_q[consume_ptr_q]));
-
-  drop_silent_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s1_advance && fragment && action == ACT_DROP |-> !emit);
-
-  if (!TRANSMIT) begin : g_receive
-    rx_unheld_a : assert property (@(posedge clk_i) disable iff (!rst_ni) due |-> pop);
-  end
-
-endmodule
-
-bind lve_combine lve_combine_sva #(
-    .TRANSMIT  (TRANSMIT),
-    .RING_DEPTH(RING_DEPTH),
-    .RING_PTR_W(RING_PTR_W)
-) u_sva (
-    .*
-);
 `endif
