@@ -4,6 +4,7 @@ FORMAL_JOBS += dv/formal/intake_credit_25g.sby
 FORMAL_JOBS += dv/formal/reuse_guard.sby
 FORMAL_JOBS += dv/formal/reuse_guard_onu.sby
 FORMAL_JOBS += dv/formal/ks_sched.sby
+FORMAL_JOBS += dv/formal/ks_sched_25g.sby
 FORMAL_JOBS += dv/formal/combine.sby
 FORMAL_JOBS += dv/formal/combine_onu.sby
 FORMAL_JOBS += dv/formal/combine_25g.sby

@@ -3,11 +3,12 @@
 module lve_ks_sched_formal_check
   import lve_pkg::*;
 #(
-    parameter  lve_role_e   ROLE   = ROLE_OLT,
-    parameter  int unsigned PORTS  = 1,
-    parameter  int unsigned PIPES  = 1,
-    localparam int unsigned NPD    = 2 * PORTS,
-    localparam int unsigned PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1
+    parameter  lve_role_e   ROLE       = ROLE_OLT,
+    parameter  int unsigned PORTS      = 1,
+    parameter  int unsigned PIPES      = 1,
+    parameter  int unsigned BEAT_BYTES = 8,
+    localparam int unsigned NPD        = 2 * PORTS,
+    localparam int unsigned PORT_W     = (PORTS > 1) ? $clog2(PORTS) : 1
 ) (
     input logic               clk_i,
     input logic               rst_ni,
@@ -28,7 +29,7 @@ module lve_ks_sched_formal_check
       role: ROLE,
       ports: PORTS,
       pipelines: PIPES,
-      beat_bytes: 8,
+      beat_bytes: BEAT_BYTES,
       onus: 2,
       cls_rows: 256,
       stash: 8,
@@ -229,7 +230,9 @@ endmodule
 
 module lve_ks_sched_formal
   import lve_pkg::*;
-(
+#(
+    parameter int unsigned BEAT_BYTES = 8
+) (
     input logic               clk_i,
     input logic               rst_ni,
     input logic [STAMP_W-1:0] stamp_i       [3],
@@ -255,12 +258,14 @@ module lve_ks_sched_formal
 
   // PIPELINE COUNTS AND ROLES
   // One pipeline makes the grant limit bite, two let a port-direction
-  // reach a second lane. The ONU transmits on US.
+  // reach a second lane. The ONU transmits on US. Beats of 16 bytes give
+  // each queue a third entry.
   for (genvar i = 0; i < 3; i++) begin : g_checks
     lve_ks_sched_formal_check #(
-        .ROLE ((i == 2) ? ROLE_ONU : ROLE_OLT),
-        .PORTS(1),
-        .PIPES((i == 1) ? 2 : 1)
+        .ROLE      ((i == 2) ? ROLE_ONU : ROLE_OLT),
+        .PORTS     (1),
+        .PIPES     ((i == 1) ? 2 : 1),
+        .BEAT_BYTES(BEAT_BYTES)
     ) u_check (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
