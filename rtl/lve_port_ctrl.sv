@@ -50,7 +50,6 @@ module lve_port_ctrl #(
     logic [KEY_W-1:0]   key;
     logic [FCNT_W-1:0]  frame;
     logic [GRACE_W-1:0] grace;
-    logic               bad;    // names a unicast ONU that the build does not have
   } held_cmd_t;
 
   typedef struct packed {
@@ -166,19 +165,10 @@ module lve_port_ctrl #(
       .out_op_o      (merge_op)
   );
 
-  // Insert, modify, key load and announce name a context. A unicast ONU that
-  // the build does not have ends the command with bad argument, and it then
-  // reaches neither the classifier nor the switch scheduler.
-  logic cmd_bad;
-
-  assign cmd_bad = (cmd_i.op inside {CMD_CLS_INSERT, CMD_CLS_MODIFY, CMD_KEY_LOAD, CMD_ANNOUNCE})
-      && !cmd_i.bcast && (32'(cmd_i.onu) >= CFG.onus);
-
   // One command is in flight at a time, so its arguments stay in cmd_q and
   // only a marker travels down the pipeline.
   always_ff @(posedge clk_i) begin
     if (cmd_ready_o) begin
-      cmd_q.bad   <= cmd_bad;
       cmd_q.op    <= cmd_i.op;
       cmd_q.onu   <= cmd_i.onu;
       cmd_q.bcast <= cmd_i.bcast;
@@ -211,7 +201,7 @@ module lve_port_ctrl #(
       cls_req_entry.onu     = cmd_i.onu;
       cls_req_entry.bcast   = cmd_i.bcast;
       cls_req_entry.encrypt = cmd_i.encrypt;
-      cls_req_valid         = !cmd_bad;
+      cls_req_valid         = 1'b1;
       case (cmd_i.op)
         CMD_CLS_INSERT: cls_req_op = CLS_INSERT;
         CMD_CLS_DELETE: cls_req_op = CLS_DELETE;
@@ -296,9 +286,9 @@ module lve_port_ctrl #(
 
   assign s3_frag = valid_q[3] && !flow_q[3].cmd && !flow_q[3].scrub && !flow_q[3].repair
       && (flow_q[3].op.kind == OP_FRAG);
-  assign s3_context_cmd = valid_q[3] && flow_q[3].cmd && !cmd_q.bad
+  assign s3_context_cmd = valid_q[3] && flow_q[3].cmd
       && (cmd_q.op == CMD_KEY_LOAD || cmd_q.op == CMD_ANNOUNCE);
-  assign s3_cls_cmd = valid_q[3] && flow_q[3].cmd && !cmd_q.bad && (cmd_q.op inside {
+  assign s3_cls_cmd = valid_q[3] && flow_q[3].cmd && (cmd_q.op inside {
       CMD_CLS_INSERT, CMD_CLS_DELETE, CMD_CLS_MODIFY, CMD_CLS_READ});
 
   always_comb begin
@@ -317,9 +307,6 @@ module lve_port_ctrl #(
     end else if (flow_q[3].dir == DIR_US
                  && (cls_rsp_entry.bcast || cls_rsp_entry.onu != flow_q[3].op.burst_onu)) begin
       select_d.err = ERR_BURST;
-    end
-    if (flow_q[3].cmd && cmd_q.bad) begin
-      select_d.rsp.result = RES_BAD_ARG;
     end
     if (flow_q[3].cmd) begin
       select_d.bcast = cmd_q.bcast;
@@ -381,8 +368,8 @@ module lve_port_ctrl #(
   assign s4_op         = s4_valid_q && !flow_q[4].cmd && !s4_upkeep;
 
   assign s4_frag       = s4_op && (flow_q[4].op.kind == OP_FRAG);
-  assign s4_load       = s4_valid_q && flow_q[4].cmd && !cmd_q.bad && (cmd_q.op == CMD_KEY_LOAD);
-  assign s4_announce   = s4_valid_q && flow_q[4].cmd && !cmd_q.bad && (cmd_q.op == CMD_ANNOUNCE);
+  assign s4_load       = s4_valid_q && flow_q[4].cmd && (cmd_q.op == CMD_KEY_LOAD);
+  assign s4_announce   = s4_valid_q && flow_q[4].cmd && (cmd_q.op == CMD_ANNOUNCE);
   assign s4_zeroize    = s4_valid_q && flow_q[4].cmd && (cmd_q.op == CMD_ZEROIZE);
   assign zeroize_start = s4_zeroize;
 
@@ -801,17 +788,14 @@ module lve_port_ctrl #(
     s4_frag && flow_q[4].dir == DIR_US && select_q.hit && select_q.entry.bcast |->
       select_q.err != ERR_NONE);
 
-  bad_argument_inert_a :
+  // The register block refuses a command that names a unicast ONU the build
+  // does not have, so the key store, marks and switch contexts are addressed
+  // only inside their rows.
+  command_onu_exists_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (merge_cmd && cmd_bad |-> !cls_req_valid)
-    and (s4_valid_q && flow_q[4].cmd && cmd_q.bad |-> !load_ok && !s4_load && !s4_announce));
-
-  bad_argument_answered_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rsp_valid_o && cmd_q.bad |-> rsp_o.result == RES_BAD_ARG);
-
-  bad_argument_c :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o && cmd_q.bad);
+    cmd_valid_i && !cmd_i.bcast
+      && (cmd_i.op inside {CMD_CLS_INSERT, CMD_CLS_MODIFY, CMD_KEY_LOAD, CMD_ANNOUNCE})
+      |-> 32'(cmd_i.onu) < CFG.onus);
 `endif
 
 endmodule

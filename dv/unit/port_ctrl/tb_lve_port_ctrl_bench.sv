@@ -347,11 +347,6 @@ module tb_lve_port_ctrl_bench
     bit t;
     r = '0;
     c = x.bcast ? BCAST : int'(x.onu);
-    if (x.op inside {CMD_CLS_INSERT, CMD_CLS_MODIFY, CMD_KEY_LOAD, CMD_ANNOUNCE} && !x.bcast
-        && int'(x.onu) >= int'(CFG.onus)) begin
-      r.result = RES_BAD_ARG;
-      return r;
-    end
     case (x.op)
       CMD_CLS_INSERT: begin
         if (table_m.exists(int'(x.port_id))) begin
@@ -2295,14 +2290,8 @@ module tb_lve_port_ctrl_bench
     insert(PID_OWN, 0, 0, 1);
     insert(PID_OWN_CLEAR, 0, 0, 0);
     insert(PID_BCAST, 0, 1, 1);
-    insert(PID_ONU1, 1, 0, 1, RES_BAD_ARG);
-    insert(PID_ONU2, 127, 0, 1, RES_BAD_ARG);
     command(CMD_CLS_READ, RES_CLS_MISSING, 0, 0, 0, 0, 1, PID_ONU1);
-    command(CMD_CLS_MODIFY, RES_BAD_ARG, 1, 0, 0, 0, 1, PID_OWN, 1);
     command(CMD_CLS_READ, RES_OK, 0, 0, 0, 0, 1, PID_OWN);
-    load(1, 0, RES_BAD_ARG);
-    load(64, 1, RES_BAD_ARG);
-    announce(1, 1, 10, 1, RES_BAD_ARG);
     load(0, 0);
     load(9, 0, RES_OK, 1);
     announce(5, 0, 10, 1, RES_SW_ACTIVE, 1);
