@@ -126,8 +126,8 @@ module tb_lve_port_ctrl_bench
     bit taken[2];
   } context_t;
 
+  // A cleared mark of (0, 0) admits every use.
   typedef struct {
-    bit valid;
     logic [FCNT_W-1:0] frame;
     int index;
   } mark_t;
@@ -314,13 +314,14 @@ module tb_lve_port_ctrl_bench
     if (keyed) begin
       n = (int'(op.desc.length) + 15) / 16;
       i = int'(op.desc.offset) / 8;
-      if (mark_m[c][s][d].valid && (f < mark_m[c][s][d].frame
-          || (f == mark_m[c][s][d].frame && i < mark_m[c][s][d].index))) begin
+      if (f < mark_m[c][s][d].frame || (f == mark_m[c][s][d].frame && i < mark_m[c][s][d].index))
+          begin
         err = ERR_REUSE;
-      end else if (i + n >= int'(INDEX_LIMIT)) begin
-        mark_m[c][s][d] = '{valid: 1, frame: f + 1, index: 0};
       end else begin
-        mark_m[c][s][d] = '{valid: 1, frame: f, index: i + n};
+        check(i + n < int'(INDEX_LIMIT), $sformatf(
+              "scenario: fragment at index %0d of %0d blocks passes the last index of a frame", i, n
+              ));
+        mark_m[c][s][d] = '{frame: f, index: i + n};
       end
     end
 
@@ -849,13 +850,32 @@ module tb_lve_port_ctrl_bench
     frag(1, PID_ONU1, 100, 48, 16, 1, 1, ERR_NONE, ERR_REUSE, ACT_CLEAR);
     frag(0, PID_ONU1, 100, 112, 16, 0, 0, ERR_NONE, ERR_NONE, ACT_CRYPT);
     frag(0, PID_ONU1, 100, 104, 16, 0, 0, ERR_NONE, ERR_REUSE, ACT_DROP);
-    // Index 32764 plus 7 blocks passes 2^15 and moves the mark to (f + 1, 0).
-    frag(1, PID_ONU1, 100, 262112, 100, 1, 1, ERR_NONE, ERR_NONE, ACT_CRYPT);
-    frag(1, PID_ONU1, 100, 262136, 8, 1, 1, ERR_NONE, ERR_REUSE, ACT_CLEAR);
+    // The last fragments of a 524,280-byte frame leave the next free index at
+    // 65,535, and a replay of that frame is refused.
+    frag(1, PID_ONU1, 100, 524176, 96, 1, 1, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frag(1, PID_ONU1, 100, 524272, 8, 1, 1, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frag(1, PID_ONU1, 100, 524272, 8, 1, 1, ERR_NONE, ERR_REUSE, ACT_CLEAR);
+    frag(1, PID_ONU1, 100, 0, 8, 1, 1, ERR_NONE, ERR_REUSE, ACT_CLEAR);
+    frag(0, PID_ONU1, 100, 524264, 16, 0, 0, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frag(0, PID_ONU1, 100, 524264, 16, 0, 0, ERR_NONE, ERR_REUSE, ACT_DROP);
+    frag(0, PID_ONU1, 100, 128, 16, 0, 0, ERR_NONE, ERR_REUSE, ACT_DROP);
     mark(1, 101);
     frag(1, PID_ONU1, 101, 0, 8, 1, 1, ERR_NONE, ERR_NONE, ACT_CRYPT);
     frag(0, PID_ONU1, 99, 0, 8, 0, 0, ERR_NONE, ERR_REUSE, ACT_DROP);
     mark(0, 101);
+    drain();
+
+    // A freshly loaded slot has the cleared mark (0, 0), which admits a first
+    // use at frame 0 and index 0.
+    insert(pid_of(120), 120, 0, 1);
+    load(120, 0);
+    frames(0);
+    frag(0, pid_of(120), 0, 0, 16, 0, 120, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frag(1, pid_of(120), 0, 0, 8, 1, 120, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frag(0, pid_of(120), 0, 0, 16, 0, 120, ERR_NONE, ERR_REUSE, ACT_DROP);
+    frag(1, pid_of(120), 0, 0, 8, 1, 120, ERR_NONE, ERR_REUSE, ACT_CLEAR);
+    frag(1, pid_of(120), 0, 8, 8, 1, 120, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frames(101);
     drain();
   endtask
 
