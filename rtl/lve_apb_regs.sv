@@ -87,8 +87,9 @@ module lve_apb_regs
 
   // CONSTANTS
   localparam logic [31:0] ID_VALUE = 32'h4C56_4530;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0200;
-  localparam logic [FRAME_LEN_W-1:0] FRAME_LEN_RESET = FRAME_LEN_W'(MAX_FRAME_LEN);
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0300;
+  localparam int unsigned FRAME_LEN_REG_W = $clog2(MAX_FRAME_LEN + 1);  // register field
+  localparam logic [FRAME_LEN_REG_W-1:0] FRAME_LEN_RESET = FRAME_LEN_REG_W'(MAX_FRAME_LEN);
   localparam logic [GRACE_W-1:0] GRACE_RESET = GRACE_W'(1);
   localparam int unsigned KEY_WORDS = KEY_W / 32;
   localparam int unsigned IRQ_SELFTEST = 12;
@@ -114,8 +115,8 @@ module lve_apb_regs
   assign write    = access && pwrite_i;
 
   // STATE
-  logic [FRAME_LEN_W-1:0] frame_len_ds_q;
-  logic [FRAME_LEN_W-1:0] frame_len_us_q;
+  logic [FRAME_LEN_REG_W-1:0] frame_len_ds_q;
+  logic [FRAME_LEN_REG_W-1:0] frame_len_us_q;
   logic [GRACE_W-1:0] grace_q;
   logic [POLICY_HI:POLICY_LO] policy_q;
   logic [IRQ_W-1:1] irq_status_q;
@@ -158,20 +159,20 @@ module lve_apb_regs
   logic mapped;
   logic writable;
   logic [11:0] pipe_offset;
-  logic [1:0] pipe_index;
+  logic [2:0] pipe_index;
   logic [31:0] pipe_word;
   logic ecc_hit;
   logic [31:0] ecc_words[MAX_PORTS][ECC_STRIDE/4];
   logic [31:0] ecc_word_q;
 
   assign pipe_offset = paddr_i - ADDR_PIPE_BASE;
-  assign pipe_index  = pipe_offset[4:3];
+  assign pipe_index  = pipe_offset[5:3];
   assign ecc_hit     = (paddr_i[11:7] == ADDR_ECC_BASE[11:7]) && (paddr_i[1:0] == 2'd0);
 
   always_comb begin
     pipe_word = '0;
     for (int pipe = 0; pipe < int'(CFG.pipelines); pipe++) begin
-      if (pipe_index == 2'(pipe)) begin
+      if (pipe_index == 3'(pipe)) begin
         pipe_word = pipe_offset[2] ? 32'(snap_pipe_q[pipe][STAT_W-1:32]) : snap_pipe_q[pipe][31:0];
       end
     end
@@ -218,7 +219,10 @@ module lve_apb_regs
     unique case (paddr_i)
       ADDR_ID: read_data = ID_VALUE;
       ADDR_VERSION: read_data = VERSION_VALUE;
-      ADDR_CONFIG: read_data = {23'd0, CFG.role == ROLE_ONU, 4'(CFG.pipelines), 4'(CFG.ports)};
+      ADDR_CONFIG:
+      read_data = {
+        17'd0, 5'(CFG.beat_bytes), 1'b0, CFG.role == ROLE_ONU, 4'(CFG.pipelines), 4'(CFG.ports)
+      };
       ADDR_STATUS:
       read_data = {27'd0, zeroizing_i, cmd_busy_q, selftest_fail_i, selftest_done_i, ready_i};
       ADDR_FRAME_LEN_DS: begin
@@ -341,8 +345,8 @@ module lve_apb_regs
       cnt_sel_q      <= '0;
     end else if (write_ok) begin
       unique case (paddr_i)
-        ADDR_FRAME_LEN_DS: frame_len_ds_q <= pwdata_i[FRAME_LEN_W-1:0];
-        ADDR_FRAME_LEN_US: frame_len_us_q <= pwdata_i[FRAME_LEN_W-1:0];
+        ADDR_FRAME_LEN_DS: frame_len_ds_q <= pwdata_i[FRAME_LEN_REG_W-1:0];
+        ADDR_FRAME_LEN_US: frame_len_us_q <= pwdata_i[FRAME_LEN_REG_W-1:0];
         ADDR_GRACE:        grace_q <= pwdata_i[GRACE_W-1:0];
         ADDR_RX_POLICY:    policy_q <= pwdata_i[POLICY_HI:POLICY_LO];
         ADDR_IRQ_ENABLE:   irq_enable_q <= pwdata_i[IRQ_W-1:1];
@@ -361,8 +365,8 @@ module lve_apb_regs
     end
   end
 
-  assign frame_len_ds_o = frame_len_ds_q;
-  assign frame_len_us_o = frame_len_us_q;
+  assign frame_len_ds_o = FRAME_LEN_W'(frame_len_ds_q);
+  assign frame_len_us_o = FRAME_LEN_W'(frame_len_us_q);
 
   always_comb begin
     rx_policy_o = '0;
