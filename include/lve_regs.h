@@ -5,7 +5,7 @@
 #define LVE_ID                        0x000u
 #define LVE_ID_VALUE                  0x4C564530u
 #define LVE_VERSION                   0x004u
-#define LVE_VERSION_VALUE             0x00010200u
+#define LVE_VERSION_VALUE             0x00010300u
 
 #define LVE_CONFIG                    0x008u
 #define LVE_CONFIG_PORTS_SHIFT        0u
@@ -13,6 +13,8 @@
 #define LVE_CONFIG_PIPELINES_SHIFT    4u
 #define LVE_CONFIG_PIPELINES_MASK     0x000000F0u
 #define LVE_CONFIG_ROLE_ONU           (1u << 8)
+#define LVE_CONFIG_BEAT_BYTES_SHIFT   10u
+#define LVE_CONFIG_BEAT_BYTES_MASK    0x00007C00u
 
 /* STATUS */
 #define LVE_STATUS                    0x00Cu
@@ -26,7 +28,9 @@
 #define LVE_FRAME_LEN_DS              0x010u
 #define LVE_FRAME_LEN_US              0x014u
 #define LVE_FRAME_LEN_MASK            0x0007FFFFu
-#define LVE_FRAME_LEN_RESET           262144u
+#define LVE_FRAME_LEN_MIN             8u
+#define LVE_FRAME_LEN_MAX             524280u
+#define LVE_FRAME_LEN_RESET           524280u
 
 #define LVE_GRACE                     0x018u
 #define LVE_GRACE_MASK                0x000000FFu
