@@ -243,6 +243,7 @@ module tb_lve_port_ctrl_bench
     int s;
     int n;
     int i;
+    mark_t high_water;
     logic [FCNT_W-1:0] f;
 
     if (op.confirmed) begin
@@ -314,13 +315,12 @@ module tb_lve_port_ctrl_bench
     if (keyed) begin
       n = (int'(op.desc.length) + 15) / 16;
       i = int'(op.desc.offset) / 8;
-      if (f < mark_m[c][s][d].frame || (f == mark_m[c][s][d].frame && i < mark_m[c][s][d].index))
-          begin
+      high_water = mark_m[c][s][d];
+      if (f < high_water.frame || (f == high_water.frame && i < high_water.index)) begin
         err = ERR_REUSE;
       end else begin
         check(i + n < int'(INDEX_LIMIT), $sformatf(
-              "scenario: fragment at index %0d of %0d blocks passes the last index of a frame", i, n
-              ));
+              "scenario: next free index %0d lies past every frame", i + n));
         mark_m[c][s][d] = '{frame: f, index: i + n};
       end
     end
