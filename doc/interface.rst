@@ -649,8 +649,10 @@ offset  name             type  fields
                                width in bytes (8 or 16)
 0x00C   STATUS           RO    [0] ready, [1] self-test done, [2] self-test failed, [3] command busy,
                                [4] a zeroize sweep is running
-0x010   FRAME_LEN_DS     RW    [18:0] DS frame length in bytes, reset 524280
-0x014   FRAME_LEN_US     RW    [18:0] US frame length in bytes, reset 524280
+0x010   FRAME_LEN_DS     RW    [18:3] DS frame length in bytes, a multiple of 8, reset 524280;
+                               [2:0] read 0 and ignore writes
+0x014   FRAME_LEN_US     RW    [18:3] US frame length in bytes, a multiple of 8, reset 524280;
+                               [2:0] read 0 and ignore writes
 0x018   GRACE            RW    [7:0] receive grace window in frames, reset 1
 0x01C   RX_POLICY        RW    [7:1] receive, per class 1 to 7: 1 drops, 0 flags and passes; other
                                bits read 0
@@ -670,7 +672,7 @@ offset  name             type  fields
 0x060   SNAP             WO    any write copies the cycle counter and pipeline counters at once
 0x064   SNAP_CYCLES_LO   RO    cycles since reset [31:0]
 0x068   SNAP_CYCLES_HI   RO    [15:0] cycles [47:32]
-0x070   PIPE_LO(i)       RO    at 0x070 + 8i: blocks issued to pipeline i [31:0]
+0x070   PIPE_LO(i)       RO    at 0x070 + 8i, i from 0 to 4: blocks issued to pipeline i [31:0]
 0x074   PIPE_HI(i)       RO    at 0x074 + 8i: [15:0] blocks [47:32]
 0x0A0   CNT_SEL          RW    [3:0] class, [7:4] port-direction (2 x port + dir); a write copies
                                both counters at once

@@ -27,7 +27,7 @@
 /* FRAMING AND POLICY */
 #define LVE_FRAME_LEN_DS              0x010u
 #define LVE_FRAME_LEN_US              0x014u
-#define LVE_FRAME_LEN_MASK            0x0007FFFFu
+#define LVE_FRAME_LEN_MASK            0x0007FFF8u
 #define LVE_FRAME_LEN_MIN             8u
 #define LVE_FRAME_LEN_MAX             524280u
 #define LVE_FRAME_LEN_RESET           524280u

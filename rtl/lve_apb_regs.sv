@@ -88,8 +88,12 @@ module lve_apb_regs
   // CONSTANTS
   localparam logic [31:0] ID_VALUE = 32'h4C56_4530;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0300;
+  // The frame length registers keep bits 18:3 only. Every value they can hold
+  // is then a multiple of 8 no larger than MAX_FRAME_LEN, so that no fragment
+  // inside a frame can take the next high-water index to 2^16.
   localparam int unsigned FRAME_LEN_REG_W = $clog2(MAX_FRAME_LEN + 1);  // register field
-  localparam logic [FRAME_LEN_REG_W-1:0] FRAME_LEN_RESET = FRAME_LEN_REG_W'(MAX_FRAME_LEN);
+  localparam int unsigned FRAME_WORDS_W = FRAME_LEN_REG_W - 3;
+  localparam logic [FRAME_WORDS_W-1:0] FRAME_LEN_RESET = FRAME_WORDS_W'(MAX_FRAME_LEN / 8);
   localparam logic [GRACE_W-1:0] GRACE_RESET = GRACE_W'(1);
   localparam int unsigned KEY_WORDS = KEY_W / 32;
   localparam int unsigned IRQ_SELFTEST = 12;
@@ -115,8 +119,8 @@ module lve_apb_regs
   assign write    = access && pwrite_i;
 
   // STATE
-  logic [FRAME_LEN_REG_W-1:0] frame_len_ds_q;
-  logic [FRAME_LEN_REG_W-1:0] frame_len_us_q;
+  logic [FRAME_WORDS_W-1:0] frame_len_ds_q;  // in 8-byte words
+  logic [FRAME_WORDS_W-1:0] frame_len_us_q;
   logic [GRACE_W-1:0] grace_q;
   logic [POLICY_HI:POLICY_LO] policy_q;
   logic [IRQ_W-1:1] irq_status_q;
@@ -226,11 +230,11 @@ module lve_apb_regs
       ADDR_STATUS:
       read_data = {27'd0, zeroizing_i, cmd_busy_q, selftest_fail_i, selftest_done_i, ready_i};
       ADDR_FRAME_LEN_DS: begin
-        read_data = 32'(frame_len_ds_q);
+        read_data = 32'({frame_len_ds_q, 3'b000});
         writable  = 1'b1;
       end
       ADDR_FRAME_LEN_US: begin
-        read_data = 32'(frame_len_us_q);
+        read_data = 32'({frame_len_us_q, 3'b000});
         writable  = 1'b1;
       end
       ADDR_GRACE: begin
@@ -345,8 +349,8 @@ module lve_apb_regs
       cnt_sel_q      <= '0;
     end else if (write_ok) begin
       unique case (paddr_i)
-        ADDR_FRAME_LEN_DS: frame_len_ds_q <= pwdata_i[FRAME_LEN_REG_W-1:0];
-        ADDR_FRAME_LEN_US: frame_len_us_q <= pwdata_i[FRAME_LEN_REG_W-1:0];
+        ADDR_FRAME_LEN_DS: frame_len_ds_q <= pwdata_i[FRAME_LEN_REG_W-1:3];
+        ADDR_FRAME_LEN_US: frame_len_us_q <= pwdata_i[FRAME_LEN_REG_W-1:3];
         ADDR_GRACE:        grace_q <= pwdata_i[GRACE_W-1:0];
         ADDR_RX_POLICY:    policy_q <= pwdata_i[POLICY_HI:POLICY_LO];
         ADDR_IRQ_ENABLE:   irq_enable_q <= pwdata_i[IRQ_W-1:1];
@@ -365,8 +369,8 @@ module lve_apb_regs
     end
   end
 
-  assign frame_len_ds_o = FRAME_LEN_W'(frame_len_ds_q);
-  assign frame_len_us_o = FRAME_LEN_W'(frame_len_us_q);
+  assign frame_len_ds_o = FRAME_LEN_W'({frame_len_ds_q, 3'b000});
+  assign frame_len_us_o = FRAME_LEN_W'({frame_len_us_q, 3'b000});
 
   always_comb begin
     rx_policy_o = '0;
