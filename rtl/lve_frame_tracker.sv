@@ -25,7 +25,14 @@ module lve_frame_tracker
 
   localparam bit US = (DIR == DIR_US);  // bursts follow the line direction in both roles
   localparam logic [FRAME_LEN_W-1:0] RESET_FRAME_LEN = FRAME_LEN_W'(MAX_FRAME_LEN);
-  localparam logic [FRAME_LEN_W-1:0] ALIGN_MASK = FRAME_LEN_W'(7);
+  localparam logic [FRAME_LEN_W-1:0] ALIGN_MASK = FRAME_LEN_W'(WORD_BYTES - 1);
+
+  // A burst end adds two OFFSET_W fields, a fragment end rounds up to a word
+  if (2 * ((2 ** OFFSET_W) - 1) >= 2 ** FRAME_LEN_W ||
+      (2 ** OFFSET_W) - 1 + MAX_FRAG_LEN + WORD_BYTES - 1 >= 2 ** FRAME_LEN_W ||
+      MAX_FRAME_LEN >= 2 ** OFFSET_W) begin : g_bad_widths
+    $error("lve_frame_tracker: frame positions do not fit FRAME_LEN_W");
+  end
 
   logic                   have_frame_q;
   logic [     FCNT_W-1:0] cur_q;
@@ -179,6 +186,23 @@ module lve_frame_tracker
 
   ds_no_burst_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) US || !burst_open_q);
+
+  reset_frame_len_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !have_frame_q |-> frame_len_q == RESET_FRAME_LEN);
+
+  frag_end_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    frag_i |-> 32'(frag_end_i) == 32'(tuser_i.desc.offset) + 32'(tuser_i.desc.length));
+
+  // Sums of the widest fields stay inside FRAME_LEN_W
+  aligned_end_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    frag_i |-> frag_end_aligned >= frag_end_i && 32'(frag_end_aligned - frag_end_i) < WORD_BYTES);
+
+  burst_end_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    burst_mark_i |-> 32'(burst_end) == 32'(tuser_i.burst.offset) + 32'(tuser_i.burst.length));
 `endif
 
 endmodule
