@@ -40,9 +40,36 @@ module lve_intake
   localparam int unsigned DECISIONS = cfg_decisions(CFG, DIR);
   localparam int unsigned RING_DEPTH = cfg_ring_depth(CFG, DIR);
   localparam int unsigned INDEX_W = BLOCKS_W + 1;
-  localparam int unsigned LANE_W = $clog2(KEEP_W);
+  localparam int unsigned LANES = CFG.beat_bytes;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned BEAT_DATA_W = 8 * LANES;
+  localparam int unsigned WORD_W = $clog2(WORD_BYTES);
+  localparam bit PAIRED = (LANES < BLOCK_W / 8);  // two beats make a block
   localparam logic [REC_W-1:0] LAST_RECORD = REC_W'(RECORDS - 1);
-  localparam logic [LEN_W-1:0] ONE_BEAT_BYTES = LEN_W'(KEEP_W);
+  localparam logic [LEN_W-1:0] ONE_BEAT_BYTES = LEN_W'(LANES);
+
+  // Beat of the build's own width, so that a build of 8-byte beats keeps
+  // the registers it had before the wide engine beat.
+  typedef struct packed {
+    logic [BEAT_DATA_W-1:0] data;
+    logic [LANES-1:0]       keep;
+    logic                   first;
+    logic                   last;
+    logic                   mark;
+    logic                   len_err;
+    logic                   contract;
+    logic [REC_W-1:0]       record;
+    logic                   odd;
+  } beat_t;
+
+  if (LANES != WORD_BYTES && LANES != BLOCK_W / 8) begin : g_bad_lanes
+    $error("lve_intake: beat_bytes must be 8 or 16");
+  end
+
+  // Offset + length stays below 2**FRAME_LEN_W, the width of every sum
+  if ((2 ** OFFSET_W) - 1 + MAX_FRAG_LEN >= 2 ** FRAME_LEN_W) begin : g_bad_sum
+    $error("lve_intake: offset + length does not fit FRAME_LEN_W");
+  end
 
   // PACKET STATE
   logic                           in_packet_q;  // the next beat continues a packet
@@ -61,7 +88,7 @@ module lve_intake
 
   // CHECK STAGE
   logic                           s1_beat_valid_q;
-  lve_beat_t                      s1_beat_q;
+  beat_t                          s1_beat_q;
   logic                           s1_op_valid_q;
   lve_op_kind_e                   s1_kind_q;
   logic         [      REC_W-1:0] s1_record_q;
@@ -71,7 +98,7 @@ module lve_intake
 
   // OUTPUT STAGE
   logic                           beat_valid_q;
-  lve_beat_t                      beat_q;
+  beat_t                          beat_q;
   logic                           op_valid_q;
   lve_op_t                        op_q;
   logic                           tick_valid_q;
@@ -92,6 +119,9 @@ module lve_intake
   logic                           take_ring;
 
   // INPUT STAGE
+  logic         [BEAT_DATA_W-1:0] data;
+  logic         [      LANES-1:0] keep;
+  logic                           odd;  // second beat of a block
   logic                           in_ready;
   logic                           accept;
   logic                           start;
@@ -106,7 +136,7 @@ module lve_intake
   logic                           as_received;
   logic                           at_last;
   logic         [     LANE_W-1:0] tail_bytes;
-  logic         [     KEEP_W-1:0] last_keep;
+  logic         [      LANES-1:0] last_keep;
   logic                           frag_last;
   logic                           len_err;
   logic         [      REC_W-1:0] record;
@@ -116,7 +146,7 @@ module lve_intake
   logic                           mark_room;
 
   logic                           beat_valid_d;
-  lve_beat_t                      beat_d;
+  beat_t                          beat_d;
   logic                           op_valid_d;
   lve_op_kind_e                   kind_d;
   logic                           tick_valid_d;
@@ -142,7 +172,7 @@ module lve_intake
   if (TX) begin : g_tx_ready
     assign start_room = fifo_room && record_room && op_room && dec_room && ring_room &&
         backlog_ok_i;
-    assign beat_room = fifo_room && (index_q[0] || (ring_room && backlog_ok_i));
+    assign beat_room = fifo_room && (odd || (ring_room && backlog_ok_i));
     assign mark_room = 1'b1;
     assign in_ready = ready_i && (in_packet_q ? (drop_q || beat_room) : start_room);
     assign s_tready_o = in_ready;
@@ -150,7 +180,7 @@ module lve_intake
     logic unused_backlog;
     assign unused_backlog = backlog_ok_i;
     assign start_room     = fifo_room && record_room && op_room && dec_room && ring_room;
-    assign beat_room      = fifo_room && (index_q[0] || ring_room);
+    assign beat_room      = fifo_room && (odd || ring_room);
     assign mark_room      = fifo_room && op_room;
     assign in_ready       = 1'b1;
     assign s_tready_o     = rst_ni;
@@ -158,7 +188,19 @@ module lve_intake
 
   assign accept = s_tvalid_i && in_ready;
   assign start = accept && !in_packet_q;
-  assign is_mark = (s_tkeep_i == '0) && s_tlast_i;
+  assign is_mark = (keep == '0) && s_tlast_i;
+
+  // BEAT LANES
+  // A build of 8-byte beats gets zero in the upper lanes and takes no logic
+  // from them.
+  assign data = s_tdata_i[BEAT_DATA_W-1:0];
+  assign keep = s_tkeep_i[LANES-1:0];
+  assign odd = PAIRED && in_packet_q && index_q[0];
+
+  if (LANES < KEEP_W) begin : g_narrow
+    logic unused_lanes;
+    assign unused_lanes = ^{s_tdata_i[DATA_W-1:BEAT_DATA_W], s_tkeep_i[KEEP_W-1:LANES]};
+  end
 
   // HEADER AND DESCRIPTOR CHECKS
   assign frag_start = FRAME_LEN_W'(s_tuser_i.desc.offset);
@@ -166,10 +208,12 @@ module lve_intake
 
   // Compare the end with the frame length in the carry of one three-input add
   // rather than through frag_end, because the add and compare in series
-  // missed the clock. The sum cannot wrap: offset + length < 2**FRAME_LEN_W.
+  // missed the clock. Offset + length reaches 540,670 at most, below
+  // 2**FRAME_LEN_W, and the sum with ~frame_len is one bit wider, so the
+  // carry is set exactly when offset + length > frame_len and nothing wraps.
   assign end_carry = {1'b0, frag_start} + (FRAME_LEN_W + 1)'(s_tuser_i.desc.length) +
       {1'b0, ~frame_len};
-  assign desc_bad = (s_tuser_i.desc.length == '0) || (s_tuser_i.desc.offset[LANE_W-1:0] != '0) ||
+  assign desc_bad = (s_tuser_i.desc.length == '0) || (s_tuser_i.desc.offset[WORD_W-1:0] != '0) ||
       (frag_start < prev_end) || end_carry[FRAME_LEN_W];
 
   always_comb begin
@@ -185,7 +229,7 @@ module lve_intake
   assign as_received = in_packet_q ? as_received_q : (s_tuser_i.desc.hdr_err || desc_bad);
   assign at_last = in_packet_q ? (index_q == last_index_q) : (s_tuser_i.desc.length <= ONE_BEAT_BYTES);
   assign tail_bytes = in_packet_q ? tail_bytes_q : s_tuser_i.desc.length[LANE_W-1:0];
-  assign last_keep = (tail_bytes == '0) ? '1 : KEEP_W'((KEEP_W'(1) << tail_bytes) - 1'b1);
+  assign last_keep = (tail_bytes == '0) ? '1 : LANES'((LANES'(1) << tail_bytes) - 1'b1);
 
   always_comb begin
     frag_last = s_tlast_i;
@@ -193,16 +237,16 @@ module lve_intake
     if (!as_received) begin
       if (at_last) begin
         frag_last = 1'b1;
-        len_err   = !s_tlast_i || (s_tkeep_i != last_keep);
+        len_err   = !s_tlast_i || (keep != last_keep);
       end else begin
-        frag_last = s_tlast_i || (s_tkeep_i != '1);
+        frag_last = s_tlast_i || (keep != '1);
         len_err   = frag_last;
       end
     end
   end
 
   assign record = in_packet_q ? record_q : next_record_q;
-  assign beat_bytes = LEN_W'($countones(s_tkeep_i));
+  assign beat_bytes = LEN_W'($countones(keep));
 
   // BEAT DISPOSITION
   always_comb begin
@@ -223,16 +267,16 @@ module lve_intake
     take_dec          = 1'b0;
     take_ring         = 1'b0;
 
-    beat_d.data       = s_tdata_i;
-    beat_d.keep       = s_tkeep_i;
+    beat_d.data       = data;
+    beat_d.keep       = keep;
     beat_d.first      = !in_packet_q;
     beat_d.last       = frag_last;
     beat_d.len_err    = len_err;
     beat_d.record     = record;
-    beat_d.odd        = in_packet_q && index_q[0];
+    beat_d.odd        = odd;
 
     tick_d.record     = record;
-    tick_d.block      = in_packet_q ? BLOCKS_W'(index_q >> 1) : '0;
+    tick_d.block      = !in_packet_q ? '0 : PAIRED ? BLOCKS_W'(index_q >> 1) : BLOCKS_W'(index_q);
     tick_d.stamp      = stamp_i;
 
     stat_d.drop_bytes = beat_bytes;
@@ -244,7 +288,7 @@ module lve_intake
           if ((TX || ready_i) && mark_room) begin
             beat_valid_d = 1'b1;
             beat_d       = '0;
-            beat_d.data  = DATA_W'(s_tuser_i.bits);
+            beat_d.data  = BEAT_DATA_W'(s_tuser_i.bits);
             beat_d.first = 1'b1;
             beat_d.last  = 1'b1;
             beat_d.mark  = 1'b1;
@@ -294,9 +338,9 @@ module lve_intake
         drop_class_d    = ERR_CONTRACT;
       end else begin
         beat_valid_d = 1'b1;
-        tick_valid_d = !index_q[0];
+        tick_valid_d = !odd;
         take_fifo    = 1'b1;
-        take_ring    = !index_q[0];
+        take_ring    = !odd;
         in_packet_d  = !s_tlast_i;
         drop_d       = !s_tlast_i && frag_last;
         drop_class_d = ERR_LENGTH;
@@ -483,8 +527,20 @@ module lve_intake
     op_q   <= op_d;
   end
 
+  always_comb begin
+    beat_o          = '0;
+    beat_o.data     = DATA_W'(beat_q.data);
+    beat_o.keep     = KEEP_W'(beat_q.keep);
+    beat_o.first    = beat_q.first;
+    beat_o.last     = beat_q.last;
+    beat_o.mark     = beat_q.mark;
+    beat_o.len_err  = beat_q.len_err;
+    beat_o.contract = beat_q.contract;
+    beat_o.record   = beat_q.record;
+    beat_o.odd      = beat_q.odd;
+  end
+
   assign beat_valid_o = beat_valid_q;
-  assign beat_o       = beat_q;
   assign op_valid_o   = op_valid_q;
   assign op_o         = op_q;
   assign tick_valid_o = tick_valid_q;
@@ -514,6 +570,37 @@ module lve_intake
   tick_credit_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tick_valid_d |-> take_ring);
 
+  // A tick for every kept payload beat that opens a block, every such beat
+  // when a beat is a block
+  tick_per_block_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tick_valid_d == (beat_valid_d && !beat_d.mark && !beat_d.contract && !beat_d.odd));
+
+  if (!PAIRED) begin : g_block_beat_assertions
+    never_odd_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !odd && !beat_d.odd);
+  end
+
+  last_block_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(last_index_q) < (PAIRED ? 2 : 1) * 2 ** BLOCKS_W);
+
+  if (LANES < KEEP_W) begin : g_narrow_assertions
+    upper_lanes_zero_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_tvalid_i |-> (s_tdata_i[DATA_W-1:BEAT_DATA_W] == '0) && (s_tkeep_i[KEEP_W-1:LANES] == '0));
+  end
+
+  keep_contiguous_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    accept && !is_mark && !as_received && at_last && !len_err |->
+      (keep != '0) && ((keep & LANES'(keep + 1'b1)) == '0));
+
+  // The carry compare agrees with the plain one on 32 bits
+  end_compare_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s_tvalid_i && !in_packet_q |-> end_carry[FRAME_LEN_W] == (32'(s_tuser_i.desc.offset) +
+      32'(s_tuser_i.desc.length) > 32'(frame_len)));
 
   inputs_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
