@@ -1,16 +1,16 @@
-// Testbench for the fragment intake in both directions of the OLT and ONU builds.
+// Testbench for the fragment intake in both directions of the OLT, ONU and 25G builds.
 module tb_lve_intake;
 
   import lve_pkg::*;
 
   localparam int unsigned PERIOD = 10;
-  localparam int unsigned TIMEOUT_CYCLES = 200000;
+  localparam int unsigned TIMEOUT_CYCLES = 400000;
 
   logic       clk;
   logic       rst_n;
-  logic [3:0] done;
-  int         passed[4];
-  int         failed[4];
+  logic [5:0] done;
+  int         passed[6];
+  int         failed[6];
 
   // CLOCK AND RESET
   initial begin
@@ -68,6 +68,28 @@ module tb_lve_intake;
       .done_o  (done[3]),
       .passed_o(passed[3]),
       .failed_o(failed[3])
+  );
+
+  tb_lve_intake_env #(
+      .CFG(LVE_CFG_25G),
+      .DIR(DIR_DS)
+  ) u_25g_ds (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .done_o  (done[4]),
+      .passed_o(passed[4]),
+      .failed_o(failed[4])
+  );
+
+  tb_lve_intake_env #(
+      .CFG(LVE_CFG_25G),
+      .DIR(DIR_US)
+  ) u_25g_us (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .done_o  (done[5]),
+      .passed_o(passed[5]),
+      .failed_o(failed[5])
   );
 
   // SUMMARY

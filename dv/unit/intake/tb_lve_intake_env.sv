@@ -20,14 +20,18 @@ module tb_lve_intake_env
   localparam int RING_DEPTH = cfg_ring_depth(CFG, DIR);
   localparam int OP_DEPTH = CFG.op_queue_depth;
   localparam int BEAT_DELAY = INTAKE_BEAT_DELAY;
-  localparam string NAME = (CFG.role == ROLE_ONU) ? (BURSTS ? "ONU US" : "ONU DS") :
-      (BURSTS ? "OLT US" : "OLT DS");
+  localparam int LANES = CFG.beat_bytes;
+  localparam bit PAIRED = (LANES == 8);  // two beats to a keystream block
+  localparam int BLOCK_BEATS = PAIRED ? 2 : 1;
+  localparam string NAME = {
+    (CFG.role == ROLE_ONU) ? "ONU " : "OLT ", BURSTS ? "US" : "DS", (LANES == 16) ? " 25G" : ""
+  };
 
   typedef struct {
-    logic [63:0] data;
-    logic [7:0]  keep;
-    logic        last;
-    logic [63:0] tuser;
+    logic [DATA_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
+    logic              last;
+    logic [63:0]       tuser;
   } in_beat_t;
 
   typedef struct {
@@ -58,8 +62,8 @@ module tb_lve_intake_env
   logic                           dut_rst_n;
   logic                           s_tvalid;
   logic                           s_tready;
-  logic         [           63:0] s_tdata;
-  logic         [            7:0] s_tkeep;
+  logic         [     DATA_W-1:0] s_tdata;
+  logic         [     KEEP_W-1:0] s_tkeep;
   logic                           s_tlast;
   lve_tuser_t                     s_tuser;
   logic                           ready;
@@ -215,20 +219,31 @@ module tb_lve_intake_env
       return m_fifo > 0 && m_records > 0 && m_ops > 0 && m_decisions > 0 && m_ring > 0 && backlog;
     end
     if (m_dropping) return 1;
-    if (m_index % 2 == 1) return m_fifo > 0;
+    if (!opens_block(m_index)) return m_fifo > 0;
     return m_fifo > 0 && m_ring > 0 && backlog;
   endfunction
 
-  function automatic logic [7:0] keep_of(int bytes);
-    logic [7:0] keep = '0;
-    for (int i = 0; i < bytes && i < 8; i++) keep[i] = 1'b1;
+  // Beat k of a fragment holds bytes LANES * k on, and a keystream block
+  // is 16 bytes, so a beat opens a block when its first byte is a multiple
+  // of 16.
+  function automatic bit opens_block(int index);
+    return (index * LANES) % 16 == 0;
+  endfunction
+
+  function automatic logic [KEEP_W-1:0] keep_of(int bytes);
+    logic [KEEP_W-1:0] keep = '0;
+    for (int i = 0; i < bytes && i < LANES; i++) keep[i] = 1'b1;
     return keep;
   endfunction
 
-  function automatic int bytes_of(logic [7:0] keep);
+  function automatic int bytes_of(logic [KEEP_W-1:0] keep);
     int bytes = 0;
-    for (int i = 0; i < 8; i++) bytes += int'(keep[i]);
+    for (int i = 0; i < KEEP_W; i++) bytes += int'(keep[i]);
     return bytes;
+  endfunction
+
+  function automatic int beats_of(int length);
+    return (length + LANES - 1) / LANES;
   endfunction
 
   function automatic void expect_beat(lve_beat_t b);
@@ -267,10 +282,28 @@ module tb_lve_intake_env
     exp_stats.push_back(e);
   endfunction
 
+  // TUSER FIELDS
+  // The bit positions are written out here rather than taken from the
+  // package types, so that the field map itself is checked.
+  function automatic int field(logic [63:0] bits, int low, int width);
+    return int'((bits >> low) & ((64'd1 << width) - 1));
+  endfunction
+
+  function automatic int desc_length(logic [63:0] bits);
+    return field(bits, 16, 14);
+  endfunction
+
+  function automatic int desc_offset(logic [63:0] bits);
+    return field(bits, 30, 19);
+  endfunction
+
+  function automatic logic [3:0] desc_fcnt_low(logic [63:0] bits);
+    return bits[56:53];
+  endfunction
+
   // Frame mark per the confirmation rule
   function automatic lve_op_t model_frame_mark(logic [63:0] bits);
-    lve_tuser_t u = bits;
-    logic [47:0] c = u.frame.fcnt;
+    logic [47:0] c = bits[47:0];
     lve_op_t o = '0;
     if (!m_have_frame) begin
       m_have_frame = 1;
@@ -290,23 +323,23 @@ module tb_lve_intake_env
     m_burst_open = 0;
     m_burst_floor = 0;
     o.kind = OP_FRAME;
-    o.desc = u.desc;
+    o.desc = bits;
     o.fcnt = c;
     o.confirmed = m_confirmed;
     return o;
   endfunction
 
   function automatic lve_op_t model_burst_mark(logic [63:0] bits);
-    lve_tuser_t u = bits;
-    int start = int'(u.burst.offset);
-    int stop = start + int'(u.burst.length);
+    int start = field(bits, 0, 19);
+    int stop = start + field(bits, 19, 19);
+    int onu = field(bits, 38, 7);
     bit good = m_have_frame && start >= m_burst_floor && stop <= m_frame_len;
     lve_op_t o = '0;
     o.kind = OP_BURST;
-    o.desc = u.desc;
+    o.desc = bits;
     o.fcnt = m_cur;
     o.confirmed = m_confirmed;
-    o.burst_onu = u.burst.onu;
+    o.burst_onu = ONU_W'(onu);
     if (BURSTS) begin
       o.burst_valid = good;
       m_burst_open  = good;
@@ -314,7 +347,7 @@ module tb_lve_intake_env
         m_burst_start = start;
         m_burst_end   = stop;
         m_burst_floor = stop;
-        m_burst_onu   = int'(u.burst.onu);
+        m_burst_onu   = onu;
       end
     end
     return o;
@@ -322,32 +355,28 @@ module tb_lve_intake_env
 
   // Fragment checks in order, with the tracker updates they cause
   function automatic lve_op_t model_fragment(logic [63:0] bits, int record);
-    lve_tuser_t u = bits;
-    int offset = int'(u.desc.offset);
-    int length = int'(u.desc.length);
+    int offset = desc_offset(bits);
+    int length = desc_length(bits);
     bit in_burst;
     lve_op_t o = '0;
     o.kind = OP_FRAG;
     o.record = REC_W'(record);
-    o.desc = u.desc;
-    o.desc.err = 0;
-    o.desc.err_class = ERR_NONE;
-    o.desc.pad = '0;
+    o.desc = {7'd0, bits[56:0]};  // tail fields and reserved bits cleared
     o.err = ERR_NONE;
     in_burst = m_burst_open && offset >= m_burst_start && offset + length <= m_burst_end;
-    if (u.desc.hdr_err) begin
+    if (bits[52]) begin
       o.err = ERR_HEADER;
     end else if (length == 0 || offset % 8 != 0 || offset < m_prev_end ||
                  offset + length > m_frame_len) begin
       o.err = ERR_DESC;
     end else begin
       m_prev_end = (offset + length + 7) / 8 * 8;
-      if (m_have_frame && !m_confirmed && m_skip && u.desc.fcnt_low == m_cur[3:0]) begin
+      if (m_have_frame && !m_confirmed && m_skip && desc_fcnt_low(bits) == m_cur[3:0]) begin
         m_confirmed = 1;
         m_skip = 0;
         m_seq = m_cur + 48'd1;
       end
-      if (!m_have_frame || !m_confirmed || u.desc.fcnt_low != m_cur[3:0]) begin
+      if (!m_have_frame || !m_confirmed || desc_fcnt_low(bits) != m_cur[3:0]) begin
         o.err = ERR_FRAME;
       end else if (BURSTS && !in_burst) begin
         o.err = ERR_BURST;
@@ -370,9 +399,9 @@ module tb_lve_intake_env
       fault = 0;
     end else if (m_index == m_beats - 1) begin
       ends  = 1;
-      fault = !b.last || b.keep != keep_of(m_length - 8 * (m_beats - 1));
+      fault = !b.last || b.keep != keep_of(m_length - LANES * (m_beats - 1));
     end else begin
-      ends  = b.last || b.keep != 8'hff;
+      ends  = b.last || b.keep != keep_of(LANES);
       fault = ends;
     end
     e.data = b.data;
@@ -381,12 +410,12 @@ module tb_lve_intake_env
     e.last = ends;
     e.len_err = fault;
     e.record = REC_W'(m_record);
-    e.odd = m_index[0];
+    e.odd = !opens_block(m_index);
     expect_beat(e);
     m_fifo--;
-    if (m_index % 2 == 0) begin
+    if (opens_block(m_index)) begin
       m_ring--;
-      expect_tick(m_record, m_index / 2, stamp);
+      expect_tick(m_record, m_index * LANES / 16, stamp);
     end
     m_index++;
     m_in_packet  = !b.last;
@@ -402,7 +431,7 @@ module tb_lve_intake_env
         if (!TRANSMIT && (!ready || m_fifo < 2 || m_ops < 1)) return;
         m_fifo--;
         m_ops--;
-        e.data  = b.tuser;
+        e.data  = DATA_W'(b.tuser);
         e.first = 1;
         e.last  = 1;
         e.mark  = 1;
@@ -428,19 +457,19 @@ module tb_lve_intake_env
         m_as_received = (o.err == ERR_HEADER || o.err == ERR_DESC);
         expect_op(o);
       end
-      m_length = int'(b.tuser[29:16]);
-      m_beats  = (m_length + 7) / 8;
+      m_length = desc_length(b.tuser);
+      m_beats  = beats_of(m_length);
       m_index  = 0;
       model_fragment_beat(b);
     end else if (m_dropping) begin
       if (bytes_of(b.keep) != 0) expect_stat(m_drop_class, 0, bytes_of(b.keep));
       m_in_packet = !b.last;
       m_dropping  = !b.last;
-    end else if (!TRANSMIT && (m_fifo < 2 || (m_index % 2 == 0 && m_ring < 1))) begin
+    end else if (!TRANSMIT && (m_fifo < 2 || (opens_block(m_index) && m_ring < 1))) begin
       e.last = 1;
       e.contract = 1;
       e.record = REC_W'(m_record);
-      e.odd = m_index[0];
+      e.odd = !opens_block(m_index);
       expect_beat(e);
       m_fifo--;
       expect_stat(ERR_CONTRACT, 0, bytes_of(b.keep));
@@ -639,40 +668,47 @@ module tb_lve_intake_env
   // DRIVER
   function automatic logic [63:0] desc_bits(int length, int offset, int fcnt_low, bit hdr_err = 0,
                                             int port_id = 'h123);
-    lve_desc_t d = '0;
-    d.port_id = PORT_ID_W'(port_id);
-    d.length = LEN_W'(length);
-    d.offset = OFFSET_W'(offset);
-    d.hdr_err = hdr_err;
-    d.fcnt_low = FCNT_LOW_W'(fcnt_low);
-    d.key_index = 2'd1;
-    return d;
+    logic [63:0] bits = '0;
+    bits[15:0]  = 16'(port_id);
+    bits[29:16] = 14'(length);
+    bits[48:30] = 19'(offset);
+    bits[51:50] = 2'd1;  // key index
+    bits[52]    = hdr_err;
+    bits[56:53] = 4'(fcnt_low);
+    return bits;
   endfunction
 
   function automatic logic [63:0] random_word();
     return {$urandom, $urandom};
   endfunction
 
+  // Random bytes in the build's lanes, zero above them
+  function automatic logic [DATA_W-1:0] random_data();
+    logic [DATA_W-1:0] data = '0;
+    for (int i = 0; i < LANES; i++) data[8*i+:8] = 8'($urandom);
+    return data;
+  endfunction
+
   // A fragment with beats that match its length, unless beats is given
   function automatic void add_frag(int length, int offset, int fcnt_low, bit hdr_err = 0,
                                    int beats = 0);
-    int n = beats > 0 ? beats : (length + 7) / 8;
+    int n = beats > 0 ? beats : beats_of(length);
     if (n == 0) n = 1;
     for (int i = 0; i < n; i++) begin
       in_beat_t b;
-      b.data  = random_word();
-      b.keep  = 8'hff;
+      b.data  = random_data();
+      b.keep  = keep_of(LANES);
       b.last  = (i == n - 1);
       b.tuser = (i == 0) ? desc_bits(length, offset, fcnt_low, hdr_err) : random_word();
-      if (i == n - 1 && length > 8 * (n - 1) && length < 8 * n)
-        b.keep = keep_of(length - 8 * (n - 1));
+      if (i == n - 1 && length > LANES * (n - 1) && length < LANES * n)
+        b.keep = keep_of(length - LANES * (n - 1));
       tx.push_back(b);
     end
   endfunction
 
   function automatic void add_frame_mark(logic [47:0] fcnt);
     in_beat_t b;
-    b.data  = random_word();
+    b.data  = random_data();
     b.keep  = '0;
     b.last  = 1;
     b.tuser = {16'h0000, fcnt};
@@ -680,16 +716,15 @@ module tb_lve_intake_env
   endfunction
 
   function automatic void add_burst_mark(int onu, int offset, int length);
-    in_beat_t   b;
-    lve_tuser_t u = '0;
-    u.burst.kind = MARK_BURST;
-    u.burst.onu = ONU_W'(onu);
-    u.burst.offset = OFFSET_W'(offset);
-    u.burst.length = OFFSET_W'(length);
-    b.data = random_word();
+    in_beat_t b;
+    b.data = random_data();
     b.keep = '0;
     b.last = 1;
-    b.tuser = u;
+    b.tuser = '0;
+    b.tuser[63] = 1'b1;
+    b.tuser[18:0] = 19'(offset);
+    b.tuser[37:19] = 19'(length);
+    b.tuser[44:38] = 7'(onu);
     tx.push_back(b);
   endfunction
 
@@ -1044,25 +1079,136 @@ module tb_lve_intake_env
 
   task automatic length_cases();
     int dropped;
+    int offset = 0;
+    int odd_length = 2 * LANES + LANES / 2;  // three beats, the last one half full
     begin_scenario("length");
     reset_dut();
     open_frame(7);
-    add_frag(40, 0, 7, 0, 3);  // early TLAST
-    add_frag(40, 40, 7);  // partial TKEEP on beat 1
-    tx[tx.size()-4].keep = 8'h0f;
-    add_frag(20, 80, 7, 0, 6);  // late TLAST, three extra beats
-    add_frag(20, 104, 7);  // wrong TKEEP on the last beat
-    tx[tx.size()-1].keep = 8'hff;
-    add_frag(20, 128, 7);  // right
-    add_frag(8, 152, 7, 0, 2);  // one beat expected, two sent
-    add_frag(20, 160, 7, 1, 5);  // header error, taken as received
+    add_frag(5 * LANES, offset, 7, 0, 3);  // early TLAST
+    offset += 5 * LANES;
+    add_frag(5 * LANES, offset, 7);  // partial TKEEP on beat 1
+    tx[tx.size()-4].keep = keep_of(4);
+    offset += 5 * LANES;
+    add_frag(odd_length, offset, 7, 0, 6);  // late TLAST, three extra beats
+    offset += 3 * LANES;
+    add_frag(odd_length, offset, 7);  // wrong TKEEP on the last beat
+    tx[tx.size()-1].keep = keep_of(LANES);
+    offset += 3 * LANES;
+    add_frag(odd_length, offset, 7);  // right
+    offset += 3 * LANES;
+    add_frag(LANES, offset, 7, 0, 2);  // one beat expected, two sent
+    offset += LANES;
+    add_frag(odd_length, offset, 7, 1, 5);  // header error, taken as received
     send();
     drain();
     want(count_beats(1, 0) == 5, "five length faults");
-    dropped = 3 * 8 + 3 * 8 + 8;
+    dropped = (3 + 3 + 1) * LANES;
     want(stat_bytes(ERR_LENGTH) == dropped, $sformatf(
          "length drop bytes %0d", stat_bytes(ERR_LENGTH)));
     want(count_stats(ERR_LENGTH, 1) == 0, "length drops count no fragment");
+    end_scenario();
+  endtask
+
+  // Every last-beat size from one byte to a whole beat, alone and after two
+  // whole beats, then last beats with a hole or one lane too many
+  task automatic partial_beat_cases();
+    int offset = 0;
+    int faults = 0;
+    int frags = 0;
+    begin_scenario("partial last beats");
+    reset_dut();
+    open_frame(33);
+    for (int bytes = 1; bytes <= LANES; bytes++) begin
+      add_frag(bytes, offset, 33);
+      offset += 8 * ((bytes + 7) / 8);
+      add_frag(2 * LANES + bytes, offset, 33);
+      offset += 8 * ((2 * LANES + bytes + 7) / 8);
+      frags += 2;
+    end
+    for (int bytes = 2; bytes < LANES; bytes++) begin
+      add_frag(LANES + bytes, offset, 33);
+      tx[tx.size()-1].keep = keep_of(bytes) & ~KEEP_W'(2);
+      offset += 8 * ((LANES + bytes + 7) / 8);
+      add_frag(LANES + bytes, offset, 33);
+      tx[tx.size()-1].keep = keep_of(bytes + 1);
+      offset += 8 * ((LANES + bytes + 7) / 8);
+      faults += 2;
+      frags += 2;
+    end
+    send();
+    drain();
+    want(count_beats(1, 0) == faults, $sformatf(
+         "%0d length faults, %0d wanted", count_beats(1, 0), faults));
+    want(stat_bytes(ERR_LENGTH) == 0, "no bytes dropped");
+    begin
+      int seen = 0;
+      foreach (op_log[i]) begin
+        if (op_log[i].kind == OP_FRAG) begin
+          seen++;
+          want(op_log[i].err == ERR_NONE, $sformatf("op %0d is %s", i, op_log[i].err.name()));
+        end
+      end
+      want(seen == frags, $sformatf("%0d of %0d fragment ops", seen, frags));
+    end
+    end_scenario();
+  endtask
+
+  // Frames of the longest length, with offsets and fragment ends at the field
+  // limits. The first two fragments find the reset frame length.
+  task automatic long_frame_cases();
+    int top = MAX_FRAME_LEN;
+    int last_offset = top - 8;  // the largest aligned offset inside the frame
+    int offset_max = 2 ** OFFSET_W - 1;
+    int near_top = last_offset - 8 * ((MAX_FRAG_LEN + 7) / 8);  // a longest fragment ends below
+    begin_scenario("longest frame");
+    reset_dut();
+    add_frag(16, last_offset, 0);  // past the reset frame length
+    add_frag(8, last_offset, 0);  // ends at it, no frame yet
+    send();
+    frame_len = FRAME_LEN_W'(top);
+    open_frame(70);
+    add_frag(MAX_FRAG_LEN, 0, 70);  // longest fragment
+    add_frag(8, top, 70);  // starts at the frame end
+    add_frag(MAX_FRAG_LEN, last_offset, 70);  // ends at 540,655
+    add_frag(1, offset_max, 70);  // unaligned
+    add_frag(MAX_FRAG_LEN, near_top, 70);
+    add_frag(8, last_offset, 70);  // the last word of the frame
+    add_frag(1, last_offset, 70);  // below the previous end
+    if (BURSTS) begin
+      add_frame_mark(71);
+      add_burst_mark(4, last_offset, 16);  // past the frame end
+      add_burst_mark(5, offset_max, offset_max);  // the largest fields
+      add_burst_mark(6, 0, top);  // the whole frame
+      add_frag(MAX_FRAG_LEN, near_top, 71);
+      add_frag(8, last_offset, 71);
+      add_burst_mark(7, top, 0);  // empty, at the frame end
+    end
+    send();
+    drain();
+    begin
+      int i = 0;
+      want_op(i++, OP_FRAG, ERR_DESC, 0, 0);
+      want_op(i++, OP_FRAG, ERR_FRAME, 0, 0);
+      i += BURSTS ? 3 : 2;
+      want_op(i++, OP_FRAG, ERR_NONE, 1, 70);
+      want_op(i++, OP_FRAG, ERR_DESC, 1, 70);
+      want_op(i++, OP_FRAG, ERR_DESC, 1, 70);
+      want_op(i++, OP_FRAG, ERR_DESC, 1, 70);
+      want_op(i++, OP_FRAG, ERR_NONE, 1, 70);
+      want_op(i++, OP_FRAG, ERR_NONE, 1, 70);
+      want_op(i++, OP_FRAG, ERR_DESC, 1, 70);
+      if (BURSTS) begin
+        want_op(i++, OP_FRAME, ERR_NONE, 1, 71);
+        want(!op_log[i++].burst_valid, "burst past the frame end is bad");
+        want(!op_log[i++].burst_valid, "burst of the largest fields is bad");
+        want(op_log[i++].burst_valid, "burst over the whole frame is good");
+        want_op(i++, OP_FRAG, ERR_NONE, 1, 71);
+        want_op(i++, OP_FRAG, ERR_NONE, 1, 71);
+        want(op_log[i++].burst_valid, "empty burst at the frame end is good");
+      end
+      want(op_log.size() == i, "op count");
+    end
+    frame_len = 4096;
     end_scenario();
   endtask
 
@@ -1095,38 +1241,45 @@ module tb_lve_intake_env
     end_scenario();
   endtask
 
+  // The FIFO keeps one entry for the terminator, so a fragment of six beats
+  // more than the FIFO holds keeps FIFO_DEPTH - 1 of them. The ring case
+  // keeps the beats of RING_DEPTH blocks.
   task automatic receive_contract_cases();
     int terminators;
+    int fifo_beats = FIFO_DEPTH + 6;
+    int ring_beats = (RING_DEPTH + 4) * BLOCK_BEATS;
+    int dropped = (fifo_beats - (FIFO_DEPTH - 1)) * LANES + 16 +
+        (ring_beats - RING_DEPTH * BLOCK_BEATS) * LANES + 16;
     begin_scenario("receive contract");
     reset_dut();
     open_frame(5);
     idle(10);
     hold_fifo = 1;
-    add_frag(240, 0, 5);  // 30 beats into 24 entries
-    add_frag(16, 240, 5);  // no room at its first beat
+    add_frag(fifo_beats * LANES, 0, 5);  // more beats than FIFO entries
+    add_frag(16, fifo_beats * LANES, 5);  // no room at its first beat
     add_frame_mark(6);  // no room, dropped silently
     send();
     idle(10);
     hold_fifo = 0;
-    idle(40);
+    idle(RING_DEPTH + 40);
     hold_ring = 1;
     add_frame_mark(6);
     add_frame_mark(7);
     if (BURSTS) add_burst_mark(3, 0, 4096);
-    add_frag(320, 0, 7);  // 20 blocks into 16 ring slots
-    add_frag(16, 320, 7);
+    add_frag(ring_beats * LANES, 0, 7);  // more blocks than ring slots
+    add_frag(16, ring_beats * LANES, 7);
     send();
     idle(10);
     hold_ring = 0;
-    idle(40);
-    add_frag(16, 336, 7);
+    idle(RING_DEPTH + 40);
+    add_frag(16, ring_beats * LANES + 16, 7);
     send();
     drain();
     terminators = count_beats(0, 1);
     want(terminators == 2, $sformatf("%0d terminators", terminators));
     want(count_stats(ERR_CONTRACT, 1) == 2, "two fragments dropped whole");
-    want(stat_bytes(ERR_CONTRACT) == (30 - 23) * 8 + 16 + (40 - 32) * 8 + 16, $sformatf(
-         "contract drop bytes %0d", stat_bytes(ERR_CONTRACT)));
+    want(stat_bytes(ERR_CONTRACT) == dropped, $sformatf(
+         "contract drop bytes %0d, %0d wanted", stat_bytes(ERR_CONTRACT), dropped));
     want(op_log[op_log.size()-1].err == ERR_NONE, "traffic resumes");
     end_scenario();
   endtask
@@ -1223,6 +1376,7 @@ module tb_lve_intake_env
   task automatic burst_after_gap_case();
     int first_accept;
     int first_op;
+    int beats = 8 * beats_of(64);
     begin_scenario("burst after a gap");
     reset_dut();
     add_frame_mark(50);
@@ -1239,11 +1393,12 @@ module tb_lve_intake_env
     send();
     drain();
     want(stall_cycles == 0, "no stall after the gap");
-    want(accept_log.size() == first_accept + 1 + 64, "mark and 64 beats taken");
-    if (accept_log.size() == first_accept + 1 + 64) begin
+    want(accept_log.size() == first_accept + 1 + beats, "mark and every beat taken");
+    if (accept_log.size() == first_accept + 1 + beats) begin
       want(accept_log[first_accept+1] - accept_log[first_accept] == 2,
            "first beat taken at the first packet start allowed after the mark");
-      want(accept_log[first_accept+64] - accept_log[first_accept+1] == 63, "one beat every cycle");
+      want(accept_log[first_accept+beats] - accept_log[first_accept+1] == longint'(beats) - 1,
+           "one beat every cycle");
     end
     want_good_burst_frags(first_op, 8);
     end_scenario();
@@ -1350,39 +1505,83 @@ module tb_lve_intake_env
     end_scenario();
   endtask
 
-  // Random packets with random faults, returns and backlog
-  task automatic random_traffic(int packets);
-    logic [47:0] count = 48'd1000;
+  // A transmit input with prompt returns takes one beat every cycle, and
+  // one-beat packets one every two cycles.
+  task automatic line_rate_case();
     int offset = 0;
-    begin_scenario("random");
+    int beats = 0;
+    int packets = 60;
+    bit spaced;
+    begin_scenario("line rate");
+    reset_dut();
+    frame_len = FRAME_LEN_W'(MAX_FRAME_LEN);
+    open_frame(90);
+    drain();
+    accept_log.delete();
+    stall_cycles = 0;
+    for (int f = 0; f < packets; f++) begin
+      int length = $urandom_range(LANES + 1, 12 * LANES);
+      add_frag(length, offset, 90);
+      beats += beats_of(length);
+      offset += 8 * ((length + 7) / 8);
+    end
+    send();
+    drain();
+    want(stall_cycles == 0, $sformatf("%0d stall cycles", stall_cycles));
+    want(accept_log.size() == beats && accept_log[beats-1] - accept_log[0] == longint'(beats) - 1,
+         "one beat every cycle");
+    accept_log.delete();
+    for (int f = 0; f < packets; f++) begin
+      add_frag($urandom_range(1, LANES), offset, 90);
+      offset += 8 * ((LANES + 7) / 8);
+    end
+    send();
+    drain();
+    want(stall_cycles == 0, $sformatf("%0d stall cycles with one-beat packets", stall_cycles));
+    spaced = accept_log.size() == packets &&
+        accept_log[packets-1] - accept_log[0] == 2 * longint'(packets) - 2;
+    want(spaced, "a packet start every two cycles");
+    want(op_log[op_log.size()-1].err == ERR_NONE, "last fragment good");
+    frame_len = 4096;
+    end_scenario();
+  endtask
+
+  // Random packets with random faults, returns and backlog. The frame
+  // positions run from base to base + 2,048, which is the frame length.
+  task automatic random_traffic(int packets, int base = 0);
+    logic [47:0] count = 48'd1000;
+    int offset = base;
+    begin_scenario(base == 0 ? "random" : "random near the frame end");
     reset_dut();
     gap_max = TRANSMIT ? 1 : 3;
     return_percent = 60;
     backlog_percent = 80;
-    frame_len = 2048;
+    frame_len = FRAME_LEN_W'(base + 2048);
     random_holds = 1;
     add_frame_mark(count);
     for (int p = 0; p < packets; p++) begin
       int choice = $urandom_range(99);
-      if (choice < 6 || offset > 1800) begin
+      if (choice < 6 || offset > base + 1800) begin
         int r = $urandom_range(9);
         count = (r == 0) ? 48'({$urandom, $urandom}) : (r == 1) ? count + 48'd2 : count + 48'd1;
         add_frame_mark(count);
-        offset = 0;
-        if (BURSTS) add_burst_mark($urandom_range(127), 0, $urandom_range(1, 4) * 512);
+        offset = base;
+        if (BURSTS) add_burst_mark($urandom_range(127), base, $urandom_range(1, 4) * 512);
       end else if (BURSTS && choice < 12) begin
         add_burst_mark($urandom_range(127), offset + 8 * $urandom_range(0, 3), 8 * $urandom_range(
                        0, 80));
       end else begin
-        int length = $urandom_range(1, 160);
+        int length = $urandom_range(1, 20 * LANES);
         int fault = $urandom_range(99);
-        int start = (fault < 5) ? 8 * $urandom_range(0, 255) : offset;
+        int start = (fault < 5) ? base + 8 * $urandom_range(0, 255) : offset;
         int beats = 0;
         int first = tx.size();
         if (fault >= 5 && fault < 10) beats = $urandom_range(1, 24);
         add_frag(length, start, (fault == 10) ? $urandom_range(15) : int'(count[3:0]), fault == 11,
                  beats);
-        if (fault >= 12 && fault < 16) tx[tx.size()-1].keep = 8'($urandom_range(255));
+        if (fault >= 12 && fault < 16) begin
+          tx[tx.size()-1].keep = KEEP_W'($urandom_range(2 ** LANES - 1));
+        end
         if (fault == 16) tx[first].last = ($urandom_range(1) == 1);
         offset = start + (length + 7) / 8 * 8;
       end
@@ -1451,7 +1650,11 @@ module tb_lve_intake_env
       bursts_per_frame_case();
       mark_alternation_case();
     end
+    partial_beat_cases();
+    long_frame_cases();
+    if (TRANSMIT) line_rate_case();
     random_traffic(3000);
+    random_traffic(1000, MAX_FRAME_LEN - 2048);
     done_o = 1;
   end
 
