@@ -48,8 +48,8 @@ module lve_intake
   localparam logic [REC_W-1:0] LAST_RECORD = REC_W'(RECORDS - 1);
   localparam logic [LEN_W-1:0] ONE_BEAT_BYTES = LEN_W'(LANES);
 
-  // Beat of the build's own width, so that a build of 8-byte beats keeps
-  // the registers it had before the wide engine beat.
+  // Beat registers of the build's own width. A build of 8-byte beats stores
+  // no upper lanes.
   typedef struct packed {
     logic [BEAT_DATA_W-1:0] data;
     logic [LANES-1:0]       keep;
