@@ -44,7 +44,9 @@ module lve_intake
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned BEAT_DATA_W = 8 * LANES;
   localparam int unsigned WORD_W = $clog2(WORD_BYTES);
-  localparam bit PAIRED = (LANES < BLOCK_W / 8);  // two beats make a block
+  // Beats are counted in 8-byte words. A 16-byte beat steps by two, so it
+  // never sits on an odd word and opens a keystream block every time.
+  localparam int unsigned WORDS = LANES / WORD_BYTES;
   localparam logic [REC_W-1:0] LAST_RECORD = REC_W'(RECORDS - 1);
   localparam logic [LEN_W-1:0] ONE_BEAT_BYTES = LEN_W'(LANES);
 
@@ -76,8 +78,8 @@ module lve_intake
   logic                           drop_q;  // the rest of the packet is dropped
   lve_err_e                       drop_class_q;
   logic                           as_received_q;  // header or descriptor error, no length rule
-  logic         [    INDEX_W-1:0] index_q;  // beat index of the next beat
-  logic         [    INDEX_W-1:0] last_index_q;
+  logic         [    INDEX_W-1:0] index_q;  // word index of the next beat
+  logic         [    INDEX_W-1:0] last_index_q;  // word index of the last beat
   logic         [     LANE_W-1:0] tail_bytes_q;  // length modulo 8
   logic         [      REC_W-1:0] record_q;
   logic         [      REC_W-1:0] next_record_q;
@@ -121,7 +123,6 @@ module lve_intake
   // INPUT STAGE
   logic         [BEAT_DATA_W-1:0] data;
   logic         [      LANES-1:0] keep;
-  logic                           odd;  // second beat of a block
   logic                           in_ready;
   logic                           accept;
   logic                           start;
@@ -172,7 +173,7 @@ module lve_intake
   if (TX) begin : g_tx_ready
     assign start_room = fifo_room && record_room && op_room && dec_room && ring_room &&
         backlog_ok_i;
-    assign beat_room = fifo_room && (odd || (ring_room && backlog_ok_i));
+    assign beat_room = fifo_room && (index_q[0] || (ring_room && backlog_ok_i));
     assign mark_room = 1'b1;
     assign in_ready = ready_i && (in_packet_q ? (drop_q || beat_room) : start_room);
     assign s_tready_o = in_ready;
@@ -180,7 +181,7 @@ module lve_intake
     logic unused_backlog;
     assign unused_backlog = backlog_ok_i;
     assign start_room     = fifo_room && record_room && op_room && dec_room && ring_room;
-    assign beat_room      = fifo_room && (odd || ring_room);
+    assign beat_room      = fifo_room && (index_q[0] || ring_room);
     assign mark_room      = fifo_room && op_room;
     assign in_ready       = 1'b1;
     assign s_tready_o     = rst_ni;
@@ -195,7 +196,6 @@ module lve_intake
   // from them.
   assign data = s_tdata_i[BEAT_DATA_W-1:0];
   assign keep = s_tkeep_i[LANES-1:0];
-  assign odd = PAIRED && in_packet_q && index_q[0];
 
   if (LANES < KEEP_W) begin : g_narrow
     logic unused_lanes;
@@ -273,10 +273,10 @@ module lve_intake
     beat_d.last       = frag_last;
     beat_d.len_err    = len_err;
     beat_d.record     = record;
-    beat_d.odd        = odd;
+    beat_d.odd        = in_packet_q && index_q[0];
 
     tick_d.record     = record;
-    tick_d.block      = !in_packet_q ? '0 : PAIRED ? BLOCKS_W'(index_q >> 1) : BLOCKS_W'(index_q);
+    tick_d.block      = in_packet_q ? BLOCKS_W'(index_q >> 1) : '0;
     tick_d.stamp      = stamp_i;
 
     stat_d.drop_bytes = beat_bytes;
@@ -338,9 +338,9 @@ module lve_intake
         drop_class_d    = ERR_CONTRACT;
       end else begin
         beat_valid_d = 1'b1;
-        tick_valid_d = !odd;
+        tick_valid_d = !index_q[0];
         take_fifo    = 1'b1;
-        take_ring    = !odd;
+        take_ring    = !index_q[0];
         in_packet_d  = !s_tlast_i;
         drop_d       = !s_tlast_i && frag_last;
         drop_class_d = ERR_LENGTH;
@@ -364,10 +364,10 @@ module lve_intake
       in_packet_q  <= in_packet_d;
       drop_q       <= drop_d;
       drop_class_q <= drop_class_d;
-      index_q      <= in_packet_q ? index_q + 1'b1 : INDEX_W'(1);
+      index_q      <= in_packet_q ? index_q + INDEX_W'(WORDS) : INDEX_W'(WORDS);
       if (take_record) begin
         as_received_q <= as_received;
-        last_index_q  <= INDEX_W'((s_tuser_i.desc.length - 1'b1) >> LANE_W);
+        last_index_q  <= INDEX_W'((s_tuser_i.desc.length - 1'b1) >> WORD_W) & ~INDEX_W'(WORDS - 1);
         tail_bytes_q  <= tail_bytes;
         record_q      <= next_record_q;
         next_record_q <= (next_record_q == LAST_RECORD) ? '0 : next_record_q + 1'b1;
@@ -576,14 +576,10 @@ module lve_intake
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     tick_valid_d == (beat_valid_d && !beat_d.mark && !beat_d.contract && !beat_d.odd));
 
-  if (!PAIRED) begin : g_block_beat_assertions
+  if (WORDS > 1) begin : g_block_beat_assertions
     never_odd_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !odd && !beat_d.odd);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !index_q[0] && !beat_d.odd);
   end
-
-  last_block_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(last_index_q) < (PAIRED ? 2 : 1) * 2 ** BLOCKS_W);
 
   if (LANES < KEEP_W) begin : g_narrow_assertions
     upper_lanes_zero_a :

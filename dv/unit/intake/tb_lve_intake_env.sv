@@ -1089,6 +1089,9 @@ module tb_lve_intake_env
     add_frag(5 * LANES, offset, 7);  // partial TKEEP on beat 1
     tx[tx.size()-4].keep = keep_of(4);
     offset += 5 * LANES;
+    add_frag(5 * LANES, offset, 7);  // the top lane missing on beat 2
+    tx[tx.size()-3].keep = keep_of(LANES - 1);
+    offset += 5 * LANES;
     add_frag(odd_length, offset, 7, 0, 6);  // late TLAST, three extra beats
     offset += 3 * LANES;
     add_frag(odd_length, offset, 7);  // wrong TKEEP on the last beat
@@ -1101,8 +1104,8 @@ module tb_lve_intake_env
     add_frag(odd_length, offset, 7, 1, 5);  // header error, taken as received
     send();
     drain();
-    want(count_beats(1, 0) == 5, "five length faults");
-    dropped = (3 + 3 + 1) * LANES;
+    want(count_beats(1, 0) == 6, "six length faults");
+    dropped = (3 + 2 + 3 + 1) * LANES;
     want(stat_bytes(ERR_LENGTH) == dropped, $sformatf(
          "length drop bytes %0d", stat_bytes(ERR_LENGTH)));
     want(count_stats(ERR_LENGTH, 1) == 0, "length drops count no fragment");
@@ -1583,6 +1586,10 @@ module tb_lve_intake_env
           tx[tx.size()-1].keep = KEEP_W'($urandom_range(2 ** LANES - 1));
         end
         if (fault == 16) tx[first].last = ($urandom_range(1) == 1);
+        if (fault == 17 && tx.size() - first > 1) begin
+          tx[first+$urandom_range(tx.size()-first-2)].keep =
+              KEEP_W'($urandom_range(2 ** LANES - 1));
+        end
         offset = start + (length + 7) / 8 * 8;
       end
       if (tx.size() > 40) send();
