@@ -214,7 +214,8 @@ gate-reset: $(GATE_NETLIST)
 # KNOWN_FAILS, whose data is merged when it has any. Tests that run in the
 # simulator only are top-level tests, which run here in the coverage builds
 # of dv/tb/test.mk. Every build of COVERAGE_TOP_BUILDS must have top-level
-# runs, so that a build left out of that file fails here.
+# runs, so that a build left out of that file fails here. Their builds are
+# the longest, so they start first.
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_TESTS = $(foreach test,$(TESTS),$(if $($(test)_SIM_ONLY),,$(test)))
 COVERAGE_UNIT_DATA = $(foreach test,$(COVERAGE_TESTS),$(foreach seed,$($(test)_SEEDS), \
@@ -228,7 +229,7 @@ coverage:
 	  case " $(TB_COVERAGE_RESULTS) " in *" $(TB_COVERAGE_DIR)/$$config-"*) ;; \
 	  *) echo "coverage: no top-level run on the $$config build"; missing=1 ;; esac; done; \
 	  [ $$missing -eq 0 ]
-	@$(MAKE) --no-print-directory -j4 -k $(addprefix coverage-,$(COVERAGE_TESTS)) coverage-top
+	@$(MAKE) --no-print-directory -j4 -k coverage-top $(addprefix coverage-,$(COVERAGE_TESTS))
 	@missing=0; for data in $(COVERAGE_UNIT_DATA); do \
 	  [ -s $$data ] || { echo "coverage: no data in $$data"; missing=1; }; done; \
 	  [ $$missing -eq 0 ]
