@@ -76,6 +76,8 @@ module lve_intake
   // PACKET STATE
   logic                           in_packet_q;  // the next beat continues a packet
   logic                           drop_q;  // the rest of the packet is dropped
+  logic                           drop_start_q;  // drop_q came from the length rule at the start
+  logic                           dropping;
   lve_err_e                       drop_class_q;
   logic                           as_received_q;  // header or descriptor error, no length rule
   logic         [    INDEX_W-1:0] index_q;  // word index of the next beat
@@ -86,11 +88,15 @@ module lve_intake
 
   logic                           in_packet_d;
   logic                           drop_d;
+  logic                           drop_start_d;
   lve_err_e                       drop_class_d;
 
   // CHECK STAGE
   logic                           s1_beat_valid_q;
   beat_t                          s1_beat_q;
+  logic                           s1_as_received_q;  // start beat taken as received
+  logic                           s1_tlast_q;
+  beat_t                          s1_beat;
   logic                           s1_op_valid_q;
   lve_op_kind_e                   s1_kind_q;
   logic         [      REC_W-1:0] s1_record_q;
@@ -135,6 +141,7 @@ module lve_intake
   logic                           desc_bad;
   lve_err_e                       intake_err;
   logic                           as_received;
+  logic                           rule_off;  // the length rule is off for a continuing beat
   logic                           at_last;
   logic         [     LANE_W-1:0] tail_bytes;
   logic         [      LANES-1:0] last_keep;
@@ -175,7 +182,7 @@ module lve_intake
         backlog_ok_i;
     assign beat_room = fifo_room && (index_q[0] || (ring_room && backlog_ok_i));
     assign mark_room = 1'b1;
-    assign in_ready = ready_i && (in_packet_q ? (drop_q || beat_room) : start_room);
+    assign in_ready = ready_i && (in_packet_q ? (dropping || beat_room) : start_room);
     assign s_tready_o = in_ready;
   end else begin : g_rx_ready
     logic unused_backlog;
@@ -226,7 +233,12 @@ module lve_intake
   end
 
   // LENGTH RULE
+  // A start beat is judged here as if the rule applied, and a header or
+  // descriptor error takes the rule back a stage later, because the
+  // descriptor check and the rule in series missed the clock.
   assign as_received = in_packet_q ? as_received_q : (s_tuser_i.desc.hdr_err || desc_bad);
+  assign rule_off = in_packet_q && as_received_q;
+  assign dropping = drop_q && !(drop_start_q && as_received_q);
   assign at_last = in_packet_q ? (index_q == last_index_q) : (s_tuser_i.desc.length <= ONE_BEAT_BYTES);
   assign tail_bytes = in_packet_q ? tail_bytes_q : s_tuser_i.desc.length[LANE_W-1:0];
   assign last_keep = (tail_bytes == '0) ? '1 : LANES'((LANES'(1) << tail_bytes) - 1'b1);
@@ -234,7 +246,7 @@ module lve_intake
   always_comb begin
     frag_last = s_tlast_i;
     len_err   = 1'b0;
-    if (!as_received) begin
+    if (!rule_off) begin
       if (at_last) begin
         frag_last = 1'b1;
         len_err   = !s_tlast_i || (keep != last_keep);
@@ -252,6 +264,7 @@ module lve_intake
   always_comb begin
     in_packet_d       = in_packet_q;
     drop_d            = drop_q;
+    drop_start_d      = 1'b0;
     drop_class_d      = drop_class_q;
     beat_valid_d      = 1'b0;
     beat_d            = '0;
@@ -315,9 +328,10 @@ module lve_intake
           take_ring    = 1'b1;
           in_packet_d  = !s_tlast_i;
           drop_d       = !s_tlast_i && frag_last;
+          drop_start_d = 1'b1;
           drop_class_d = ERR_LENGTH;
         end
-      end else if (drop_q) begin
+      end else if (dropping) begin
         stat_valid_d = (beat_bytes != '0);
         stat_d.cls   = drop_class_q;
         in_packet_d  = !s_tlast_i;
@@ -353,6 +367,7 @@ module lve_intake
     if (!rst_ni) begin
       in_packet_q   <= 1'b0;
       drop_q        <= 1'b0;
+      drop_start_q  <= 1'b0;
       drop_class_q  <= ERR_NONE;
       as_received_q <= 1'b0;
       index_q       <= '0;
@@ -363,6 +378,7 @@ module lve_intake
     end else if (accept) begin
       in_packet_q  <= in_packet_d;
       drop_q       <= drop_d;
+      drop_start_q <= drop_start_d;
       drop_class_q <= drop_class_d;
       index_q      <= in_packet_q ? index_q + INDEX_W'(WORDS) : INDEX_W'(WORDS);
       if (take_record) begin
@@ -454,13 +470,24 @@ module lve_intake
   end
 
   always_ff @(posedge clk_i) begin
-    s1_beat_q     <= beat_d;
+    s1_beat_q        <= beat_d;
+    s1_as_received_q <= !in_packet_q && as_received;
+    s1_tlast_q       <= s_tlast_i;
     s1_record_q   <= next_record_q;
     s1_tuser_q    <= s_tuser_i;
     s1_err_q      <= intake_err;
     s1_frag_end_q <= frag_end;
     tick_q        <= tick_d;
     stat_q        <= stat_d;
+  end
+
+  // A start beat taken as received ends at its TLAST, with no length fault.
+  always_comb begin
+    s1_beat = s1_beat_q;
+    if (s1_as_received_q && !s1_beat_q.mark) begin
+      s1_beat.last    = s1_tlast_q;
+      s1_beat.len_err = 1'b0;
+    end
   end
 
   // FRAME TRACKER
@@ -523,7 +550,7 @@ module lve_intake
   end
 
   always_ff @(posedge clk_i) begin
-    beat_q <= s1_beat_q;
+    beat_q <= s1_beat;
     op_q   <= op_d;
   end
 
