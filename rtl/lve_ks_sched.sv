@@ -28,8 +28,13 @@ module lve_ks_sched #(
 
   import lve_pkg::*;
 
-  localparam int unsigned QUEUE_DEPTH = 2;
+  // A granted request stays in its entry for one more cycle, so a queue of 2
+  // takes two pushes in three cycles, enough for a block every two beats.
+  // With a block in every beat the third entry lets a push and a grant meet
+  // in every cycle.
+  localparam int unsigned QUEUE_DEPTH = (CFG.beat_bytes > lve_pkg::WORD_BYTES) ? 3 : 2;
   localparam int unsigned ENTRY_W = $clog2(QUEUE_DEPTH);
+  localparam logic [ENTRY_W-1:0] LAST_ENTRY = ENTRY_W'(QUEUE_DEPTH - 1);
   localparam int unsigned FILL_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned RANK_W = $clog2(NPD + 1);
   localparam int unsigned PIPE_W = (PIPES > 1) ? $clog2(PIPES) : 1;
@@ -67,10 +72,10 @@ module lve_ks_sched #(
         pending_q[pd]   <= '0;
       end else begin
         if (push[pd]) begin
-          write_ptr_q[pd] <= write_ptr_q[pd] + 1'b1;
+          write_ptr_q[pd] <= (write_ptr_q[pd] == LAST_ENTRY) ? '0 : write_ptr_q[pd] + 1'b1;
         end
         if (picked[pd]) begin
-          head_ptr_q[pd] <= head_ptr_q[pd] + 1'b1;
+          head_ptr_q[pd] <= (head_ptr_q[pd] == LAST_ENTRY) ? '0 : head_ptr_q[pd] + 1'b1;
         end
         if (push[pd] && !picked[pd]) begin
           pending_q[pd] <= pending_q[pd] + 1'b1;
@@ -89,8 +94,16 @@ module lve_ks_sched #(
       end
     end
 
-    assign head[pd]   = entries_q[head_ptr_q[pd]];
-    assign chosen[pd] = entries_q[chosen_ptr_q[pd]];
+    // A queue of 3 leaves one pointer value unused, so the reads select
+    // among the entries alone and never index past the end.
+    always_comb begin
+      head[pd]   = entries_q[0];
+      chosen[pd] = entries_q[0];
+      for (int entry = 1; entry < QUEUE_DEPTH; entry++) begin
+        if (head_ptr_q[pd] == ENTRY_W'(entry)) head[pd] = entries_q[entry];
+        if (chosen_ptr_q[pd] == ENTRY_W'(entry)) chosen[pd] = entries_q[entry];
+      end
+    end
   end
 
   // COMPARE AND RANK
@@ -194,6 +207,8 @@ module lve_ks_sched #(
   end
 
   // TRANSMIT BACKLOG
+  // One room serves every port. A 25G port that takes a beat a cycle alone
+  // holds at most 18 blocks, well inside it.
   logic [BACKLOG_W-1:0] backlog_q;
   logic [BACKLOG_W-1:0] backlog_next;
   logic [  TALLY_W-1:0] tx_grants;
