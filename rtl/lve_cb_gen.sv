@@ -25,12 +25,13 @@ module lve_cb_gen #(
   localparam int unsigned DECISIONS = cfg_decisions(CFG, DIR);
   localparam logic [RING_W-1:0] LAST_SLOT = RING_W'(RING_DEPTH - 1);
 
-  // Only the fields that build a request are queued.
+  // Only the fields that build a request are queued. The key has a queue
+  // of its own beside the rest, because 24 whole decisions would pass the
+  // largest memory that synthesis keeps in flops (4,096 bits).
   typedef struct packed {
     logic [REC_W-1:0]      record;
     lve_action_e           action;
     logic [BLOCKS_W-1:0]   last_block;
-    logic [KEY_W-1:0]      key;
     logic [FCNT_W-1:0]     fcnt;
     logic [CB_INDEX_W-1:0] index0;
   } pending_t;
@@ -59,7 +60,13 @@ module lve_cb_gen #(
 
   // DECISION QUEUE
   pending_t                           dec_in;
+  pending_t                           dec_queued;
   pending_t                           dec_head;
+  logic     [            KEY_W-1:0]   key_queued;
+  logic     [            KEY_W-1:0]   key_head;
+  logic                               key_full;
+  logic                               key_empty;
+  logic     [$clog2(DECISIONS+1)-1:0] key_count;
   logic                               dec_empty;
   logic                               dec_full;
   logic                               dec_pop;
@@ -67,16 +74,26 @@ module lve_cb_gen #(
 
   // The class is the combine unit's business, and the counts serve checks.
   logic                               unused_fields;
-  assign unused_fields = ^{dec_i.err, dec_i.desc, tick_count, dec_count};
+  assign unused_fields = ^{dec_i.err, dec_i.desc, tick_count, dec_count, key_full, key_empty,
+                           key_count};
 
   always_comb begin
     dec_in.record     = dec_i.record;
     dec_in.action     = dec_i.action;
     dec_in.last_block = BLOCKS_W'((dec_i.desc.length - LEN_W'(1)) >> 4);
-    dec_in.key        = dec_i.key;
     dec_in.fcnt       = dec_i.fcnt;
     dec_in.index0     = dec_i.index0;
   end
+
+  // A decision that finds the queue empty is used in the cycle it arrives,
+  // and is queued only when it stays.
+  logic bypass;
+  logic dec_push;
+  logic dec_fifo_empty;
+
+  assign bypass    = dec_fifo_empty && dec_valid_i;
+  assign dec_empty = dec_fifo_empty && !dec_valid_i;
+  assign dec_push  = dec_valid_i && !(dec_fifo_empty && dec_pop);
 
   lve_fifo #(
       .T    (pending_t),
@@ -84,14 +101,32 @@ module lve_cb_gen #(
   ) u_decisions (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (dec_valid_i),
+      .push_i (dec_push),
       .data_i (dec_in),
       .full_o (dec_full),
-      .pop_i  (dec_pop),
-      .data_o (dec_head),
-      .empty_o(dec_empty),
+      .pop_i  (dec_pop && !dec_fifo_empty),
+      .data_o (dec_queued),
+      .empty_o(dec_fifo_empty),
       .count_o(dec_count)
   );
+
+  lve_fifo #(
+      .T    (logic [KEY_W-1:0]),
+      .DEPTH(DECISIONS)
+  ) u_keys (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (dec_push),
+      .data_i (dec_i.key),
+      .full_o (key_full),
+      .pop_i  (dec_pop && !dec_fifo_empty),
+      .data_o (key_queued),
+      .empty_o(key_empty),
+      .count_o(key_count)
+  );
+
+  assign dec_head = bypass ? dec_in : dec_queued;
+  assign key_head = bypass ? dec_i.key : key_queued;
 
   // PAIRING
   // A decision leaves when the tick at the head belongs to another record,
@@ -100,7 +135,6 @@ module lve_cb_gen #(
   // by length, because only then does the intake bound its tick count.
   logic              both_ready;
   logic              same_record;
-  logic              out_free;
   logic              take;
   logic              request;
   logic              last_block;
@@ -109,42 +143,38 @@ module lve_cb_gen #(
 
   assign both_ready  = !tick_empty && !dec_empty;
   assign same_record = (tick_head.record == dec_head.record);
-  assign out_free    = !req_valid_o || req_ready_i;
   assign stale       = both_ready && !same_record;
-  assign take        = both_ready && same_record && out_free;
-  assign request     = take && (dec_head.action == ACT_CRYPT);
+  assign request     = both_ready && same_record && (dec_head.action == ACT_CRYPT);
+  assign take        = both_ready && same_record && (req_ready_i || dec_head.action != ACT_CRYPT);
   assign last_block  = (dec_head.action == ACT_CRYPT) && (tick_head.block == dec_head.last_block);
 
   assign tick_pop    = take;
   assign dec_pop     = stale || (take && last_block);
 
-  // REQUEST REGISTER
+  // REQUEST
+  // The request is offered straight from the queue heads, so that a block
+  // reaches the scheduler in the cycle its tick and decision meet.
+  assign req_valid_o = request;
+
+  always_comb begin
+    req_o = '0;
+    req_o.key = key_head;
+    req_o.cb = counter_block(DIR, dec_head.fcnt, dec_head.index0 + CB_INDEX_W'(tick_head.block));
+    req_o.slot = slot_q;
+    req_o.deadline = tick_head.stamp + STAMP_W'(KS_DEADLINE_OFFSET);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_valid_o <= 1'b0;
-      slot_q      <= '0;
-      cancel_o    <= 1'b0;
-      dec_pop_o   <= 1'b0;
+      slot_q    <= '0;
+      cancel_o  <= 1'b0;
+      dec_pop_o <= 1'b0;
     end else begin
-      if (take) begin
-        req_valid_o <= request;
-      end else if (req_ready_i) begin
-        req_valid_o <= 1'b0;
-      end
-      if (request) begin
+      if (request && req_ready_i) begin
         slot_q <= (slot_q == LAST_SLOT) ? '0 : slot_q + 1'b1;
       end
       cancel_o  <= take && !request;
       dec_pop_o <= dec_pop;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (request) begin
-      req_o.key <= dec_head.key;
-      req_o.cb <= counter_block(DIR, dec_head.fcnt, dec_head.index0 + CB_INDEX_W'(tick_head.block));
-      req_o.slot <= slot_q;
-      req_o.deadline <= tick_head.stamp + STAMP_W'(KS_DEADLINE_OFFSET);
     end
   end
 
@@ -162,8 +192,14 @@ module lve_cb_gen #(
       req_o
   )));
 
+  keys_in_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) key_count == dec_count);
+
   pop_has_decision_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dec_pop |-> !dec_empty);
+
+  bypass_used_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) bypass && take);
 
   request_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_o |-> !$isunknown(req_o));
