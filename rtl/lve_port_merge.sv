@@ -28,28 +28,46 @@ module lve_port_merge #(
   import lve_pkg::*;
 
   localparam int unsigned CMD_WAIT = 8;
+  localparam int unsigned TX_WAIT = 5;  // merge wait beyond which transmit outranks receive
+  localparam int unsigned AGE_W = 4;  // push cycle kept with each op, modulo 16
   localparam int unsigned WAIT_W = $clog2(CMD_WAIT + 1);
   localparam int unsigned COUNT_W = $clog2(CFG.op_queue_depth + 1);
   localparam lve_dir_e RX = rx_dir(CFG.role);
 
   // OP QUEUES
+  // Each op keeps the low bits of its push cycle, so that the merge can tell
+  // how long the transmit head has waited.
+  typedef struct packed {
+    logic [AGE_W-1:0] pushed;
+    lve_op_t          op;
+  } queued_t;
+
+  logic [AGE_W-1:0] now_q;
   logic ds_full;
   logic ds_empty;
   logic us_full;
   logic us_empty;
-  lve_op_t ds_head;
-  lve_op_t us_head;
+  queued_t ds_head;
+  queued_t us_head;
   logic [COUNT_W-1:0] ds_count;
   logic [COUNT_W-1:0] us_count;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
   lve_fifo #(
-      .T    (lve_op_t),
+      .T    (queued_t),
       .DEPTH(CFG.op_queue_depth)
   ) u_ds_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (ds_op_valid_i),
-      .data_i (ds_op_i),
+      .data_i ('{pushed: now_q, op: ds_op_i}),
       .full_o (ds_full),
       .pop_i  (ds_op_pop_o),
       .data_o (ds_head),
@@ -58,13 +76,13 @@ module lve_port_merge #(
   );
 
   lve_fifo #(
-      .T    (lve_op_t),
+      .T    (queued_t),
       .DEPTH(CFG.op_queue_depth)
   ) u_us_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (us_op_valid_i),
-      .data_i (us_op_i),
+      .data_i ('{pushed: now_q, op: us_op_i}),
       .full_o (us_full),
       .pop_i  (us_op_pop_o),
       .data_o (us_head),
@@ -106,19 +124,30 @@ module lve_port_merge #(
 
   // ARBITRATION
   // Receive goes first, because the line paces it and it cannot be held
-  // off. Repairs and scrub reads take only a slot that no op or command
-  // wants, and never age.
+  // off, until the transmit head has waited more than TX_WAIT cycles. At 25G
+  // transmit then goes first, because block 0 of a receive op keeps more
+  // slack in the keystream scheduler. Under the 10G contract a transmit op
+  // never waits that long. Repairs and scrub reads take only a slot that no
+  // op or command wants, and never age.
   logic rx_empty;
   logic tx_empty;
+  logic tx_aged;
   logic rx_pop;
   logic tx_pop;
+  logic [AGE_W-1:0] tx_pushed;
+  logic [AGE_W-1:0] tx_age;
 
   assign rx_empty     = (RX == DIR_US) ? us_empty : ds_empty;
   assign tx_empty     = (RX == DIR_US) ? ds_empty : us_empty;
+  assign tx_pushed    = (RX == DIR_US) ? ds_head.pushed : us_head.pushed;
+
+  // An op pushed in cycle p can leave in p + 1, so its wait is the age less one.
+  assign tx_age       = now_q - tx_pushed;
+  assign tx_aged      = !tx_empty && 32'(tx_age) > TX_WAIT;
 
   assign cmd_ready_o  = open && cmd_open_i && cmd_valid_i && (urgent || (us_empty && ds_empty));
-  assign rx_pop       = open && !rx_empty && !cmd_ready_o;
-  assign tx_pop       = open && rx_empty && !tx_empty && !cmd_ready_o;
+  assign tx_pop       = open && !tx_empty && !cmd_ready_o && (rx_empty || tx_aged);
+  assign rx_pop       = open && !rx_empty && !cmd_ready_o && !tx_pop;
   assign us_op_pop_o  = (RX == DIR_US) ? rx_pop : tx_pop;
   assign ds_op_pop_o  = (RX == DIR_US) ? tx_pop : rx_pop;
 
@@ -129,7 +158,7 @@ module lve_port_merge #(
   assign out_valid_o  = cmd_ready_o || us_op_pop_o || ds_op_pop_o || out_repair_o || out_scrub_o;
   assign out_cmd_o    = cmd_ready_o;
   assign out_dir_o    = us_op_pop_o ? DIR_US : DIR_DS;
-  assign out_op_o     = us_op_pop_o ? us_head : ds_head;
+  assign out_op_o     = us_op_pop_o ? us_head.op : ds_head.op;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -164,11 +193,11 @@ module lve_port_merge #(
   ));
 
   receive_first_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tx_pop |-> rx_empty);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tx_pop |-> rx_empty || tx_aged);
 
   receive_taken_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    open && !rx_empty && !cmd_ready_o |-> rx_pop);
+    open && !rx_empty && !cmd_ready_o && !tx_aged |-> rx_pop);
 
   transmit_waits_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) open && !rx_empty && !tx_empty);

@@ -1,9 +1,13 @@
-// Exhaustive search of one port's merge under the rate contract, receive first.
-// Transmit ops come at least 2 cycles apart, burst marks included. Receive ops
-// come at least 3 cycles apart and, through a bucket of 4.41 cycles, at most
-// one every 3.41 cycles. A command may follow the previous one after 10
-// cycles, a key load after 17. A repair may enter any free merge cycle.
-// Usage: merge_wait [repairs 0/1] [commands 0/1]
+// Exhaustive search of one port's merge under the rate contract of a build.
+// Transmit ops come at least 2 cycles apart, burst marks included, in every
+// build. Receive ops of the 10G builds come at least 3 cycles apart and,
+// through a bucket of 4.41 cycles, at most one every 3.41 cycles. Those of
+// the 25G build come at least 2 cycles apart, and a bucket holds the line
+// bytes to (375 n + 2048) / 64 in any n cycles, 16 bytes an op. A command may
+// follow the previous one after 10 cycles, a key load after 17. A repair may
+// enter any free merge cycle. A transmit head that has waited the given
+// number of cycles goes ahead of receive; -1 keeps receive first always.
+// Usage: merge_wait [10|25] [repairs 0/1] [commands 0/1] [transmit bound]
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -11,15 +15,23 @@
 
 typedef unsigned __int128 u128;
 
-enum { TXQ = 7, RXQ = 4, AGE_MAX = 15, CAP = 441, COST = 341, RATE = 100,
-       GAP_OTHER = 10, GAP_LOAD = 17, CMD_WAIT = 8 };
+enum { TXQ = 7, RXQ = 7, AGE_MAX = 15, GAP_OTHER = 10, GAP_LOAD = 17, CMD_WAIT = 8 };
 
 typedef struct {
-  int bubble, cmd, age, load, since, txgap, rxgap, bucket;
+  int tx_gap, rx_gap, cap, cost, rate;
+} contract_t;
+
+// Bucket units: hundredths of a cycle at 10G, 1/64 byte at 25G
+static const contract_t CONTRACT_10G = {2, 3, 441, 341, 100};
+static const contract_t CONTRACT_25G = {2, 2, 2423, 1024, 375};
+
+typedef struct {
+  int bubble, cmd, age, load, since, txgap, rxgap, bucket, txwait;
   int ntx, tx[TXQ], nrx, rx[RXQ];
 } st_t;
 
-static int repairs_on = 1, cmds_on = 1, tx_min_gap = 2, rx_min_gap = 3;
+static contract_t con;
+static int repairs_on = 1, cmds_on = 1, tx_bound = -1, by_age = 1;
 
 static u128 pack(const st_t *s) {
   u128 k = 0;
@@ -30,7 +42,8 @@ static u128 pack(const st_t *s) {
   k = k * 32 + s->since;
   k = k * 4 + s->txgap;
   k = k * 4 + s->rxgap;
-  k = k * 512 + s->bucket;
+  k = k * 4096 + s->bucket;
+  k = k * 16 + s->txwait;
   k = k * 8 + s->ntx;
   for (int i = 0; i < TXQ; i++) k = k * 16 + (i < s->ntx ? s->tx[i] : 0);
   k = k * 8 + s->nrx;
@@ -43,7 +56,8 @@ static void unpack(u128 k, st_t *s) {
   s->nrx = k % 8; k /= 8;
   for (int i = TXQ - 1; i >= 0; i--) { s->tx[i] = k % 16; k /= 16; }
   s->ntx = k % 8; k /= 8;
-  s->bucket = k % 512; k /= 512;
+  s->txwait = k % 16; k /= 16;
+  s->bucket = k % 4096; k /= 4096;
   s->rxgap = k % 4; k /= 4;
   s->txgap = k % 4; k /= 4;
   s->since = k % 32; k /= 32;
@@ -67,15 +81,20 @@ static int insert(u128 k) {
   return 1;
 }
 
-static int max_wait_tx, max_wait_rx, max_occ_tx, max_occ_rx, overflow;
+static int max_wait_tx, max_wait_rx, max_occ_tx, max_occ_rx, overflow, aged_pops;
 
 int main(int argc, char **argv) {
-  if (argc > 1) repairs_on = atoi(argv[1]);
-  if (argc > 2) cmds_on = atoi(argv[2]);
-  tsize = (size_t)1 << 27; qsize = tsize / 2;
+  con = CONTRACT_10G;
+  if (argc > 1 && atoi(argv[1]) == 25) con = CONTRACT_25G;
+  if (argc > 2) repairs_on = atoi(argv[2]);
+  if (argc > 3) cmds_on = atoi(argv[3]);
+  if (argc > 4) tx_bound = atoi(argv[4]);
+  if (argc > 5) by_age = atoi(argv[5]);
+  tsize = (size_t)1 << 25; qsize = tsize / 2;
   tab = malloc(tsize * sizeof(u128)); used = calloc(tsize, 1); queue = malloc(qsize * sizeof(u128));
+  if (!tab || !used || !queue) { fprintf(stderr, "out of memory\n"); return 1; }
   st_t s0; memset(&s0, 0, sizeof s0);
-  s0.since = GAP_LOAD; s0.txgap = tx_min_gap; s0.rxgap = rx_min_gap; s0.bucket = CAP;
+  s0.since = GAP_LOAD; s0.txgap = con.tx_gap; s0.rxgap = con.rx_gap; s0.bucket = con.cap;
   insert(pack(&s0));
   while (qhead < qtail) {
     st_t s; unpack(queue[qhead++], &s);
@@ -85,9 +104,9 @@ int main(int argc, char **argv) {
       if (c == 1 && s.since < GAP_OTHER) continue;
       if (c == 2 && s.since < GAP_LOAD) continue;
       for (int tp = 0; tp < 2; tp++) {
-        if (tp && s.txgap < tx_min_gap) continue;
+        if (tp && s.txgap < con.tx_gap) continue;
         for (int rp = 0; rp < 2; rp++) {
-          if (rp && (s.rxgap < rx_min_gap || s.bucket < COST)) continue;
+          if (rp && (s.rxgap < con.rx_gap || s.bucket < con.cost)) continue;
           for (int rep = 0; rep < 2; rep++) {
             if (rep && !repairs_on) continue;
             st_t n = s;
@@ -97,9 +116,10 @@ int main(int argc, char **argv) {
             int urgent = (age == CMD_WAIT);
             int open = (s.bubble == 0);
             int rx_empty = (s.nrx == 0), tx_empty = (s.ntx == 0);
+            int tx_aged = tx_bound >= 0 && (by_age ? s.tx[0] : s.txwait) >= tx_bound;
             int cmd_ready = open && cmd_valid && (urgent || (rx_empty && tx_empty));
-            int rx_pop = open && !rx_empty && !cmd_ready;
-            int tx_pop = open && rx_empty && !tx_empty && !cmd_ready;
+            int tx_pop = open && !tx_empty && !cmd_ready && (rx_empty || tx_aged);
+            int rx_pop = open && !rx_empty && !cmd_ready && !tx_pop;
             int idle = s.bubble == 0 && rx_empty && tx_empty && !cmd_valid;
             if (rep && !idle) continue;
             // pops
@@ -110,11 +130,14 @@ int main(int argc, char **argv) {
             }
             if (tx_pop) {
               if (s.tx[0] > max_wait_tx) max_wait_tx = s.tx[0];
+              if (!rx_empty) aged_pops++;
               for (int i = 1; i < n.ntx; i++) n.tx[i - 1] = n.tx[i];
               n.ntx--;
             }
             for (int i = 0; i < n.nrx; i++) { if (n.rx[i] < AGE_MAX) n.rx[i]++; else overflow = 1; }
             for (int i = 0; i < n.ntx; i++) { if (n.tx[i] < AGE_MAX) n.tx[i]++; else overflow = 1; }
+            // the head's wait restarts at every pop and while the lane is empty
+            n.txwait = (tx_pop || tx_empty) ? 0 : (s.txwait < 15 ? s.txwait + 1 : 15);
             // pushes become poppable next cycle with age 0
             if (tp) { if (n.ntx == TXQ) { overflow = 1; continue; } n.tx[n.ntx++] = -1; }
             if (rp) { if (n.nrx == RXQ) { overflow = 1; continue; } n.rx[n.nrx++] = -1; }
@@ -123,10 +146,10 @@ int main(int argc, char **argv) {
             if (n.ntx > max_occ_tx) max_occ_tx = n.ntx;
             if (n.nrx > max_occ_rx) max_occ_rx = n.nrx;
             // line and lane gaps
-            n.txgap = tp ? 1 : (s.txgap < tx_min_gap ? s.txgap + 1 : s.txgap);
-            n.rxgap = rp ? 1 : (s.rxgap < rx_min_gap ? s.rxgap + 1 : s.rxgap);
-            n.bucket = s.bucket - (rp ? COST : 0) + RATE;
-            if (n.bucket > CAP) n.bucket = CAP;
+            n.txgap = tp ? 1 : (s.txgap < con.tx_gap ? s.txgap + 1 : s.txgap);
+            n.rxgap = rp ? 1 : (s.rxgap < con.rx_gap ? s.rxgap + 1 : s.rxgap);
+            n.bucket = s.bucket - (rp ? con.cost : 0) + con.rate;
+            if (n.bucket > con.cap) n.bucket = con.cap;
             // command and bubbles
             if (cmd_ready && load) n.bubble = 1;
             else if (rep) n.bubble = 2;
@@ -140,9 +163,11 @@ int main(int argc, char **argv) {
       }
     }
   }
-  printf("repairs %d commands %d: %zu states\n", repairs_on, cmds_on, tcount);
+  printf("%s contract, repairs %d, commands %d, transmit bound %d: %zu states\n",
+         con.cost == CONTRACT_25G.cost ? "25G" : "10G", repairs_on, cmds_on, tx_bound, tcount);
   printf("merge wait: transmit %d, receive %d cycles\n", max_wait_tx, max_wait_rx);
   printf("queue occupancy after push: transmit %d, receive %d\n", max_occ_tx, max_occ_rx);
+  printf("transmit ahead of receive: %s\n", aged_pops ? "reached" : "never");
   printf("overflow %d\n", overflow);
   return 0;
 }
