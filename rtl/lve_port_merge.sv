@@ -141,9 +141,9 @@ module lve_port_merge #(
   assign tx_empty     = (RX == DIR_US) ? ds_empty : us_empty;
   assign tx_pushed    = (RX == DIR_US) ? ds_head.pushed : us_head.pushed;
 
-  // An op pushed in cycle p can leave in p + 1, so its wait is the age less one.
+  // An op pushed in cycle p can leave from p + 1, so its wait is the age less one.
   assign tx_age       = now_q - tx_pushed;
-  assign tx_aged      = !tx_empty && 32'(tx_age) > TX_WAIT;
+  assign tx_aged      = !tx_empty && 32'(tx_age) > TX_WAIT + 1;
 
   assign cmd_ready_o  = open && cmd_open_i && cmd_valid_i && (urgent || (us_empty && ds_empty));
   assign tx_pop       = open && !tx_empty && !cmd_ready_o && (rx_empty || tx_aged);

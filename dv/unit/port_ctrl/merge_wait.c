@@ -5,8 +5,8 @@
 // the 25G build come at least 2 cycles apart, and a bucket holds the line
 // bytes to (375 n + 2048) / 64 in any n cycles, 16 bytes an op. A command may
 // follow the previous one after 10 cycles, a key load after 17. A repair may
-// enter any free merge cycle. A transmit head that has waited the given
-// number of cycles goes ahead of receive; -1 keeps receive first always.
+// enter any free merge cycle. A transmit head that has waited more than the
+// given number of cycles goes ahead of receive, and -1 keeps receive first.
 // Usage: merge_wait [10|25] [repairs 0/1] [commands 0/1] [transmit bound]
 #include <stdio.h>
 #include <stdlib.h>
@@ -26,12 +26,12 @@ static const contract_t CONTRACT_10G = {2, 3, 441, 341, 100};
 static const contract_t CONTRACT_25G = {2, 2, 2423, 1024, 375};
 
 typedef struct {
-  int bubble, cmd, age, load, since, txgap, rxgap, bucket, txwait;
+  int bubble, cmd, age, load, since, txgap, rxgap, bucket;
   int ntx, tx[TXQ], nrx, rx[RXQ];
 } st_t;
 
 static contract_t con;
-static int repairs_on = 1, cmds_on = 1, tx_bound = -1, by_age = 1;
+static int repairs_on = 1, cmds_on = 1, tx_bound = -1;
 
 static u128 pack(const st_t *s) {
   u128 k = 0;
@@ -43,7 +43,6 @@ static u128 pack(const st_t *s) {
   k = k * 4 + s->txgap;
   k = k * 4 + s->rxgap;
   k = k * 4096 + s->bucket;
-  k = k * 16 + s->txwait;
   k = k * 8 + s->ntx;
   for (int i = 0; i < TXQ; i++) k = k * 16 + (i < s->ntx ? s->tx[i] : 0);
   k = k * 8 + s->nrx;
@@ -56,7 +55,6 @@ static void unpack(u128 k, st_t *s) {
   s->nrx = k % 8; k /= 8;
   for (int i = TXQ - 1; i >= 0; i--) { s->tx[i] = k % 16; k /= 16; }
   s->ntx = k % 8; k /= 8;
-  s->txwait = k % 16; k /= 16;
   s->bucket = k % 4096; k /= 4096;
   s->rxgap = k % 4; k /= 4;
   s->txgap = k % 4; k /= 4;
@@ -89,7 +87,6 @@ int main(int argc, char **argv) {
   if (argc > 2) repairs_on = atoi(argv[2]);
   if (argc > 3) cmds_on = atoi(argv[3]);
   if (argc > 4) tx_bound = atoi(argv[4]);
-  if (argc > 5) by_age = atoi(argv[5]);
   tsize = (size_t)1 << 25; qsize = tsize / 2;
   tab = malloc(tsize * sizeof(u128)); used = calloc(tsize, 1); queue = malloc(qsize * sizeof(u128));
   if (!tab || !used || !queue) { fprintf(stderr, "out of memory\n"); return 1; }
@@ -116,7 +113,7 @@ int main(int argc, char **argv) {
             int urgent = (age == CMD_WAIT);
             int open = (s.bubble == 0);
             int rx_empty = (s.nrx == 0), tx_empty = (s.ntx == 0);
-            int tx_aged = tx_bound >= 0 && (by_age ? s.tx[0] : s.txwait) >= tx_bound;
+            int tx_aged = tx_bound >= 0 && s.tx[0] > tx_bound;
             int cmd_ready = open && cmd_valid && (urgent || (rx_empty && tx_empty));
             int tx_pop = open && !tx_empty && !cmd_ready && (rx_empty || tx_aged);
             int rx_pop = open && !rx_empty && !cmd_ready && !tx_pop;
@@ -136,8 +133,6 @@ int main(int argc, char **argv) {
             }
             for (int i = 0; i < n.nrx; i++) { if (n.rx[i] < AGE_MAX) n.rx[i]++; else overflow = 1; }
             for (int i = 0; i < n.ntx; i++) { if (n.tx[i] < AGE_MAX) n.tx[i]++; else overflow = 1; }
-            // the head's wait restarts at every pop and while the lane is empty
-            n.txwait = (tx_pop || tx_empty) ? 0 : (s.txwait < 15 ? s.txwait + 1 : 15);
             // pushes become poppable next cycle with age 0
             if (tp) { if (n.ntx == TXQ) { overflow = 1; continue; } n.tx[n.ntx++] = -1; }
             if (rp) { if (n.nrx == RXQ) { overflow = 1; continue; } n.rx[n.nrx++] = -1; }
