@@ -16,7 +16,17 @@ module lve_ks_sched_check
   localparam int OFFSET = KS_DEADLINE_OFFSET;
   localparam int TX = int'(tx_dir(CFG.role));
   localparam int RX = int'(rx_dir(CFG.role));
-  localparam string NAME = (CFG.role == ROLE_ONU) ? "ONU" : "OLT";
+  localparam string NAME = (CFG.role == ROLE_ONU) ? "ONU" : (CFG.beat_bytes > 8) ? "25G" : "OLT";
+  // Decisions reach the CB generator 10 cycles after a fragment's first beat
+  // plus the merge wait, at most 7 for transmit and 3 for receive at 25G.
+  localparam int TX_DECISION = 17;
+  localparam int RX_DECISION = 13;
+  // Receive window contract in 1/64 byte: 16 line bytes a block
+  localparam int RX_CAP = 2423;
+  localparam int RX_RATE = 375;
+  localparam int RX_COST = 1024;
+  localparam int SOLO_CYCLES = 2000;
+  localparam int LINE_CYCLES = 6000;
 
   typedef enum int {
     PHASE_FEASIBLE,
@@ -24,14 +34,16 @@ module lve_ks_sched_check
     PHASE_BOUNDARY,
     PHASE_OVERLOAD,
     PHASE_HOLD,
-    PHASE_DRAIN
+    PHASE_DRAIN,
+    PHASE_LINE
   } phase_e;
 
-  localparam int PHASES = 6;
+  localparam int PHASES = 7;
 
   typedef struct {
     lve_ks_req_t req;
     int          created;
+    int          ready_at;  // first cycle the CB generator may offer it
     int          accepted;
     bit          feasible;
     phase_e      phase;
@@ -52,7 +64,7 @@ module lve_ks_sched_check
   logic        [ RING_W-1:0] discard_slot  [  NPD];
   logic        [  PORTS-1:0] tx_tick;
   logic        [  PORTS-1:0] tx_cancel;
-  logic                      backlog_ok;
+  logic        [  PORTS-1:0] backlog_ok;
   logic                      hold;
   logic        [ STAT_W-1:0] issued        [PIPES];
   logic        [ STAT_W-1:0] rx_discards;
@@ -95,11 +107,23 @@ module lve_ks_sched_check
   int     pending_cancel[ PORTS];
   int     serial;
   int     backlog;
+  int     tx_left       [ PORTS];  // beats left in the transmit fragment
+  int     tx_decided    [ PORTS];  // its decision cycle
+  int     tx_started    [ PORTS];
+  int     rx_bucket     [ PORTS];
+  int     line_misses;
+  int     line_discards;
+  int     line_tx_beats [ PORTS];
+  int     solo_beats;
   longint lane_issued   [ PIPES];
   longint discards;
   longint grants_total;
   int     receive_first;
   phase_e phase;
+
+  function automatic int max(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
 
   function automatic bit is_rx(int pd);
     return (pd % 2) == RX;
@@ -146,10 +170,11 @@ module lve_ks_sched_check
     return made;
   endfunction
 
-  task automatic create(int pd, int slack, bit feasible);
+  task automatic create(int pd, int slack, bit feasible, int ready_at = 0);
     item_t item;
     item.req = make_request(pd, slack);
     item.created = cycle;
+    item.ready_at = (ready_at > cycle) ? ready_at : cycle;
     item.accepted = -1;
     item.feasible = feasible;
     item.phase = phase;
@@ -252,24 +277,31 @@ module lve_ks_sched_check
         item_t done = queued[pd].pop_front();
         if (granted[pd] && !is_rx(pd)) backlog--;
         if (dropped[pd]) discards++;
+        if (dropped[pd] && done.phase == PHASE_LINE) line_discards++;
         if (done.feasible) begin
           if (dropped[pd]) fail($sformatf("feasible request of pd %0d discarded", pd));
-          else if (later_than(cycle, done.req.deadline))
+          else if (later_than(cycle, done.req.deadline)) begin
             fail($sformatf("feasible request of pd %0d granted late", pd));
-          else pass();
+            if (done.phase == PHASE_LINE) line_misses++;
+          end else pass();
         end
       end
     end
   endtask
 
   // BACKLOG CHECK
-  // The flag must be exact: room for every port to admit once more.
+  // The flags must be exact: room for every port to admit twice more.
   task automatic check_backlog();
-    bit expected = (backlog + 2 * PORTS) <= int'(CFG.tx_backlog);
+    logic [PORTS-1:0] expected = {PORTS{(backlog + 2 * PORTS) <= int'(CFG.tx_backlog)}};
     if (backlog < 0 || backlog > int'(CFG.tx_backlog)) fail($sformatf("backlog %0d", backlog));
     if (backlog_ok !== expected)
-      fail($sformatf("backlog_ok %b with backlog %0d", backlog_ok, backlog));
+      fail($sformatf("backlog_ok %b with backlog %0d, expected %b", backlog_ok, backlog, expected));
     else pass();
+  endtask
+
+  task automatic admit(int port);
+    tx_tick[port] = 1'b1;
+    backlog++;
   endtask
 
   // STIMULUS
@@ -325,18 +357,16 @@ module lve_ks_sched_check
     if (phase == PHASE_TIES && cycle % 8 == 0) begin
       for (int pd = 0; pd < NPD; pd++) begin
         if (!is_rx(pd)) begin
-          if (!backlog_ok) continue;
-          tx_tick[pd/2] = 1'b1;
-          backlog++;
+          if (!backlog_ok[pd/2]) continue;
+          admit(pd / 2);
         end
         create(pd, OFFSET, 1'b1);
       end
     end
 
     for (int port = 0; port < PORTS; port++) begin
-      if (backlog_ok && !tx_tick[port] && $urandom_range(99) < tx_percent) begin
-        tx_tick[port] = 1'b1;
-        backlog++;
+      if (backlog_ok[port] && !tx_tick[port] && $urandom_range(99) < tx_percent) begin
+        admit(port);
         if ($urandom_range(99) < 15) pending_cancel[port]++;
         else create(tx_pd(port), $urandom_range(slack_high, slack_low), feasible);
       end
@@ -345,9 +375,10 @@ module lve_ks_sched_check
     end
 
     if (phase == PHASE_BOUNDARY && step % 8 == 0) boundary_step(step / 8);
+    if (phase == PHASE_LINE) line_step(step);
 
     for (int pd = 0; pd < NPD; pd++) begin
-      req_valid[pd] = source[pd].size() > 0;
+      req_valid[pd] = source[pd].size() > 0 && source[pd][0].ready_at <= cycle;
       if (req_valid[pd]) req[pd] = source[pd][0].req;
       else req[pd] = lve_ks_req_t'({$urandom(), $urandom(), $urandom()});
       if (req_valid[pd] && req_ready[pd]) begin
@@ -365,11 +396,45 @@ module lve_ks_sched_check
     int pd = rx_pd((step / 4) % PORTS);
     if (step % 16 == 15) begin
       pd = tx_pd((step / 16) % PORTS);
-      tx_tick[pd/2] = 1'b1;
-      backlog++;
+      if (!backlog_ok[pd/2]) return;
+      admit(pd / 2);
       create(pd, 1, 1'b0);
     end else begin
       create(pd, slack, slack >= 2);
+    end
+  endtask
+
+  // LINE RATE
+  // Transmit port 0 alone first, then every transmit port, offers a beat a
+  // cycle, each a block, in fragments of up to 1,024 beats with a packet
+  // start at most every two cycles. Its blocks are offered from the
+  // fragment's decision on, so those admitted before it come back to back
+  // with block 0's slack. Every receive port sends a block whenever its
+  // window contract allows, and all of them start full together. Receive
+  // blocks come with their decision at the worst receive merge wait. No
+  // transmit block may miss.
+  task automatic line_step(int step);
+    bit solo = step < SOLO_CYCLES;
+    for (int port = 0; port < PORTS; port++) begin
+      if ((port == 0 || !solo) && backlog_ok[port]
+          && (tx_left[port] > 0 || cycle - tx_started[port] >= 2)) begin
+        if (tx_left[port] == 0) begin
+          tx_left[port] = ($urandom_range(3) == 0) ? $urandom_range(4, 1)
+                                                   : $urandom_range(1024, 1);
+          tx_started[port] = cycle;
+          tx_decided[port] = cycle + TX_DECISION;
+        end
+        tx_left[port]--;
+        if (solo) solo_beats++;
+        else line_tx_beats[port]++;
+        admit(port);
+        create(tx_pd(port), OFFSET, 1'b1, max(tx_decided[port], cycle + 2));
+      end
+      if (rx_bucket[port] >= RX_COST) begin
+        rx_bucket[port] -= RX_COST;
+        create(rx_pd(port), OFFSET, 1'b0, cycle + RX_DECISION);
+      end
+      rx_bucket[port] = (rx_bucket[port] + RX_RATE > RX_CAP) ? RX_CAP : rx_bucket[port] + RX_RATE;
     end
   endtask
 
@@ -410,7 +475,16 @@ module lve_ks_sched_check
       errors[i] = 0;
       checks[i] = 0;
     end
-    for (int port = 0; port < PORTS; port++) pending_cancel[port] = 0;
+    for (int port = 0; port < PORTS; port++) begin
+      pending_cancel[port] = 0;
+      tx_left[port] = 0;
+      tx_started[port] = -2;
+      rx_bucket[port] = RX_CAP;
+      line_tx_beats[port] = 0;
+    end
+    line_misses = 0;
+    solo_beats = 0;
+    line_discards = 0;
     for (int pd = 0; pd < NPD; pd++) req[pd] = '0;
 
     #1 rst_n = 1'b0;
@@ -430,6 +504,10 @@ module lve_ks_sched_check
     run_phase(PHASE_DRAIN, 200);
     run_phase(PHASE_HOLD, 2000);
     run_phase(PHASE_DRAIN, 300);
+    if (CFG.beat_bytes > 8) begin
+      run_phase(PHASE_LINE, SOLO_CYCLES + LINE_CYCLES);
+      run_phase(PHASE_DRAIN, 300);
+    end
 
     // Totals against the scheduler's own counters
     phase = PHASE_DRAIN;
@@ -449,6 +527,29 @@ module lve_ks_sched_check
     if (discards == 0) fail("overload caused no receive discard");
     if (receive_first == 0) fail("no tie between a receive and a transmit head was decided");
     if (grants_total < 2500 * PIPES) fail($sformatf("only %0d grants", grants_total));
+
+    if (CFG.beat_bytes > 8) begin
+      // A port alone takes a beat a cycle but for its first decision's wait,
+      // and the line rate of a 25G port is 0.37 blocks a cycle.
+      if (solo_beats < SOLO_CYCLES - 2 * TX_DECISION)
+        fail($sformatf("transmit port 0 alone took %0d beats in %0d cycles", solo_beats,
+                       SOLO_CYCLES));
+      else pass();
+      for (int port = 0; port < PORTS; port++) begin
+        if (line_tx_beats[port] * 100 < 37 * LINE_CYCLES)
+          fail($sformatf("transmit port %0d took %0d beats in %0d cycles", port,
+                         line_tx_beats[port], LINE_CYCLES));
+        else pass();
+      end
+      $display("%s at line rate: transmit port 0 alone took %0d beats in %0d cycles", NAME,
+               solo_beats, SOLO_CYCLES);
+      for (int port = 0; port < PORTS; port++) begin
+        $display("%s at line rate: transmit port %0d took %0d beats in %0d cycles", NAME, port,
+                 line_tx_beats[port], LINE_CYCLES);
+      end
+      $display("%s at line rate: %0d transmit misses, %0d receive discards", NAME, line_misses,
+               line_discards);
+    end
 
     for (int i = 0; i < PHASES; i++) begin
       automatic phase_e named = phase_e'(i);

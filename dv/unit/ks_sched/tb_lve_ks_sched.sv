@@ -1,9 +1,9 @@
-// Testbench of the keystream scheduler in the OLT and ONU roles.
+// Testbench of the keystream scheduler in the OLT and ONU roles and at 25 Gb/s.
 module tb_lve_ks_sched;
 
   import lve_pkg::*;
 
-  localparam int UNITS = 2;
+  localparam int UNITS = 3;
 
   logic [UNITS-1:0] done;
   int               errors[UNITS];
@@ -26,13 +26,25 @@ module tb_lve_ks_sched;
       .checks_o(checks[1])
   );
 
+  lve_ks_sched_check #(
+      .CFG(LVE_CFG_25G)
+  ) u_25g (
+      .done_o  (done[2]),
+      .errors_o(errors[2]),
+      .checks_o(checks[2])
+  );
+
   // SUMMARY
   initial begin
     int passed;
     int failed;
     wait (&done);
-    passed = checks[0] + checks[1];
-    failed = errors[0] + errors[1];
+    passed = 0;
+    failed = 0;
+    for (int unit = 0; unit < UNITS; unit++) begin
+      passed += checks[unit];
+      failed += errors[unit];
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "scheduler test failed");
     $finish;
