@@ -94,14 +94,19 @@ module lve_ks_sched #(
       end
     end
 
-    // A queue of 3 leaves one pointer value unused, so the reads select
+    // A queue of 3 leaves one pointer value unused, so its reads select
     // among the entries alone and never index past the end.
-    always_comb begin
-      head[pd]   = entries_q[0];
-      chosen[pd] = entries_q[0];
-      for (int entry = 1; entry < QUEUE_DEPTH; entry++) begin
-        if (head_ptr_q[pd] == ENTRY_W'(entry)) head[pd] = entries_q[entry];
-        if (chosen_ptr_q[pd] == ENTRY_W'(entry)) chosen[pd] = entries_q[entry];
+    if ((QUEUE_DEPTH & (QUEUE_DEPTH - 1)) == 0) begin : g_indexed
+      assign head[pd]   = entries_q[head_ptr_q[pd]];
+      assign chosen[pd] = entries_q[chosen_ptr_q[pd]];
+    end else begin : g_selected
+      always_comb begin
+        head[pd]   = entries_q[0];
+        chosen[pd] = entries_q[0];
+        for (int entry = 1; entry < QUEUE_DEPTH; entry++) begin
+          if (head_ptr_q[pd] == ENTRY_W'(entry)) head[pd] = entries_q[entry];
+          if (chosen_ptr_q[pd] == ENTRY_W'(entry)) chosen[pd] = entries_q[entry];
+        end
       end
     end
   end
