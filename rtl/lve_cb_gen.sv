@@ -60,9 +60,7 @@ module lve_cb_gen #(
 
   // DECISION QUEUE
   pending_t                           dec_in;
-  pending_t                           dec_queued;
   pending_t                           dec_head;
-  logic     [            KEY_W-1:0]   key_queued;
   logic     [            KEY_W-1:0]   key_head;
   logic                               key_full;
   logic                               key_empty;
@@ -85,28 +83,18 @@ module lve_cb_gen #(
     dec_in.index0     = dec_i.index0;
   end
 
-  // A decision that finds the queue empty is used in the cycle it arrives,
-  // and is queued only when it stays.
-  logic bypass;
-  logic dec_push;
-  logic dec_fifo_empty;
-
-  assign bypass    = dec_fifo_empty && dec_valid_i;
-  assign dec_empty = dec_fifo_empty && !dec_valid_i;
-  assign dec_push  = dec_valid_i && !(dec_fifo_empty && dec_pop);
-
   lve_fifo #(
       .T    (pending_t),
       .DEPTH(DECISIONS)
   ) u_decisions (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (dec_push),
+      .push_i (dec_valid_i),
       .data_i (dec_in),
       .full_o (dec_full),
-      .pop_i  (dec_pop && !dec_fifo_empty),
-      .data_o (dec_queued),
-      .empty_o(dec_fifo_empty),
+      .pop_i  (dec_pop),
+      .data_o (dec_head),
+      .empty_o(dec_empty),
       .count_o(dec_count)
   );
 
@@ -116,17 +104,14 @@ module lve_cb_gen #(
   ) u_keys (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (dec_push),
+      .push_i (dec_valid_i),
       .data_i (dec_i.key),
       .full_o (key_full),
-      .pop_i  (dec_pop && !dec_fifo_empty),
-      .data_o (key_queued),
+      .pop_i  (dec_pop),
+      .data_o (key_head),
       .empty_o(key_empty),
       .count_o(key_count)
   );
-
-  assign dec_head = bypass ? dec_in : dec_queued;
-  assign key_head = bypass ? dec_i.key : key_queued;
 
   // PAIRING
   // A decision leaves when the tick at the head belongs to another record,
@@ -197,9 +182,6 @@ module lve_cb_gen #(
 
   pop_has_decision_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dec_pop |-> !dec_empty);
-
-  bypass_used_c :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) bypass && take);
 
   request_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_o |-> !$isunknown(req_o));

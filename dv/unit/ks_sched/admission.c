@@ -17,7 +17,8 @@
 
 enum { PORTS = 4, NPD = 8, PIPES = 5, DEPTH = 3, OFFSET = 23, TICKQ = 4096 };
 enum { CAP = 2423, RATE = 375, BLOCK_COST = 1024, HEADER_COST = 512 };
-// decision reaches the CB generator 10 + merge wait cycles after the first beat
+// A decision reaches the CB generator 10 + merge wait cycles after the first
+// beat, and its blocks are offered from the next cycle.
 static int WAIT_TX = 7, WAIT_RX = 3;
 
 typedef struct { int stamp, frag, queued; } tick_t;
@@ -84,7 +85,7 @@ int main(int argc, char **argv) {
             t->frag = (t->frag + 1) & 0xffff;
             t->left = (rnd() % 4 == 0) ? 1 + rnd() % 4 : 1 + rnd() % longest;
             t->since_start = 0;
-            t->dec_at[t->frag] = c + 10 + WAIT_TX;
+            t->dec_at[t->frag] = c + 11 + WAIT_TX;
             if (c > burst_at + 20) burst_at = c + (int)(rnd() % 12);
           }
           t->left--;
@@ -119,7 +120,7 @@ int main(int argc, char **argv) {
               r->left = r->planned;
               r->planned = 0;
               r->since_start = 0;
-              r->dec_at[r->frag] = c + 10 + WAIT_RX;
+              r->dec_at[r->frag] = c + 11 + WAIT_RX;
             }
             r->bucket -= cost;
             r->left--;

@@ -18,9 +18,10 @@ module lve_ks_sched_check
   localparam int RX = int'(rx_dir(CFG.role));
   localparam string NAME = (CFG.role == ROLE_ONU) ? "ONU" : (CFG.beat_bytes > 8) ? "25G" : "OLT";
   // Decisions reach the CB generator 10 cycles after a fragment's first beat
-  // plus the merge wait, at most 7 for transmit and 3 for receive at 25G.
-  localparam int TX_DECISION = 17;
-  localparam int RX_DECISION = 13;
+  // plus the merge wait, at most 7 for transmit and 3 for receive at 25G, and
+  // it offers their blocks from the next cycle.
+  localparam int TX_DECISION = 18;
+  localparam int RX_DECISION = 14;
   // Receive window contract in 1/64 byte: 16 line bytes a block
   localparam int RX_CAP = 2423;
   localparam int RX_RATE = 375;
