@@ -213,7 +213,7 @@ module lve_ks_sched #(
 
   // TRANSMIT BACKLOG
   // One room serves every port. A 25G port that takes a beat a cycle alone
-  // holds at most 18 blocks, well inside it.
+  // holds at most 19 blocks, well inside it.
   logic [BACKLOG_W-1:0] backlog_q;
   logic [BACKLOG_W-1:0] backlog_next;
   logic [  TALLY_W-1:0] tx_grants;
