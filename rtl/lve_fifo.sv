@@ -59,7 +59,18 @@ module lve_fifo #(
     end
   end
 
-  assign data_o  = mem_q[read_ptr_q];
+  // A depth that is not a power of two is read through an AND-OR tree, so
+  // that no read can pass the end of the array.
+  if (DEPTH == (1 << PTR_W)) begin : g_index_read
+    assign data_o = mem_q[read_ptr_q];
+  end else begin : g_select_read
+    always_comb begin
+      data_o = '0;
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        data_o = data_o | ({$bits(T){read_ptr_q == PTR_W'(entry)}} & mem_q[entry]);
+      end
+    end
+  end
   assign full_o  = (count_q == COUNT_W'(DEPTH));
   assign empty_o = (count_q == '0);
   assign count_o = count_q;
