@@ -37,8 +37,8 @@ cycle stamp is an 8-bit counter from the top, the same value in every unit.
   first beat. Under the rate contract the port control pipeline delivers the
   decision at most 13 cycles after the op push (see key store protection).
   The combine unit needs it before the first beat's release.
-* A tick for every accepted beat that starts a block (beat index even) carries
-  the beat's input stamp. The deadline of the block's request is ``stamp +
+* A tick for every accepted beat that starts a block (every beat with 16-byte
+  beats, the even beats with 8-byte beats) carries the beat's input stamp. The deadline of the block's request is ``stamp +
   KS_DEADLINE_OFFSET`` (23).
 * A request granted in cycle ``g`` enters a pipeline in cycle ``g`` and its
   result is on the pipeline output in cycle ``g + AES_LATENCY`` (22). The
@@ -100,7 +100,8 @@ entry and an op but no record.
 
 ``lve_port_ctrl #(CFG)``, one per port, merges receive, transmit and command
 ops (receive first, then transmit, then commands; a command that has waited 8
-cycles goes next)
+cycles goes next, and a transmit op that has waited more than 5 cycles goes
+ahead of receive)
 into one in-order pipeline: hash, classify (``lve_pid_classifier``), select
 (``lve_switch_sched``), key (``lve_key_store``), check (the key store's
 decoder, two ``lve_reuse_guard``) and decide. Scrub reads and repairs of
@@ -135,7 +136,9 @@ scrub_pass_o            out   the scrubber has checked row 257
 
 ``lve_cb_gen #(CFG, DIR)``, one per port-direction, pairs each tick with its
 fragment's decision (both arrive in fragment order) and either requests the
-block (``ACT_CRYPT``) or cancels it. It numbers ring slots by a running count
+block (``ACT_CRYPT``) or cancels it. The request is offered straight from the
+heads of its tick and decision queues, with no register between, and the key
+has a queue of its own beside the rest of the decision. It numbers ring slots by a running count
 of requested blocks modulo the ring depth, which is the order in which the
 combine unit consumes them.
 
@@ -150,7 +153,9 @@ dec_pop_o           out   decision credit return
 cancel_o            out   ring credit return, and tx backlog return
 ==================  ====  ===========================================
 
-``lve_ks_sched #(CFG)`` keeps a short queue per port-direction and grants up
+``lve_ks_sched #(CFG)`` keeps a queue of 2 requests per port-direction (3 with
+16-byte beats, so that a push and a grant can meet in every cycle while a
+granted request still holds its entry) and grants up
 to ``CFG.pipelines`` requests a cycle, earliest deadline first, receive before
 transmit on equal deadlines, then by rotating port order, at most one per
 port-direction. A receive request already past its deadline is discarded and
@@ -164,7 +169,12 @@ latency ``AES_LATENCY``, tag ``lve_ks_tag_t``.
 ring, decision records, XOR and output register. It consumes ring slots in
 order, one per block of each ``ACT_CRYPT`` fragment, for every beat that
 reaches it (sent or discarded), and frees a slot only when its block has
-arrived or was discarded and the consumer has passed it.
+arrived or was discarded and the consumer has passed it. The delay FIFO keeps
+only the lanes of the build's beat. The ring sits behind ``lve_ram_1r1w`` in
+every build, so the 25G transmit ring of 64 x 128 bits goes to macros. It is
+read in the cycle of the FIFO read, at the slot that the popped beat will
+find at the head, and a bypass register catches a block written in that
+cycle or while the beat waits in the read stage.
 
 ==================  ====  ===========================================
 port                dir   meaning
@@ -491,11 +501,13 @@ cycles already covers.
 
 The decision leaves ``1 + w + 7`` cycles after the op push, at most 13 for
 transmit. From the first beat in cycle ``t``, a transmit decision is out by
-``t + 15`` (``t + 12`` when no repair is involved). The CB generator requests
-block 0 two cycles later, and the request can enter a pipeline in ``t + 19``,
-so the keystream scheduler keeps 4 cycles of slack for block 0 against its
-deadline ``t + 23``. This was 8 cycles before the check stage. A receive
-decision is out by ``t + 12``, which leaves 7 cycles.
+``t + 15`` (``t + 12`` when no repair is involved). The CB generator offers
+block 0 in the next cycle, the scheduler ranks it in the cycle after, and the
+grant enters a pipeline in ``t + 18``, so the keystream scheduler keeps 5
+cycles of slack for block 0 against its deadline ``t + 23``. This was 8
+cycles before the check stage and 4 while the CB generator had a request
+register. A receive decision is out by ``t + 12``, which leaves 8 cycles.
+The 25G build's figures are under 25G build below.
 
 The unit test measures waits at the contract's rates with repairs forced by
 flips and a scrub read due every cycle, in both roles: transmit 3, receive 2,
@@ -643,7 +655,8 @@ overridden by the load, as before.
 
 The area is dominated by the AES pipelines, the FIFOs of the CB generators
 (which hold whole decisions with their keys), the record arrays and keystream
-rings of the combine units, all in flops, and the statistics counters.
+rings of the combine units, all in flops in the 10G builds, and the
+statistics counters.
 
 We synthesized the RTL before and after the statistics rebuild. The default
 build comes from ``make synth``. Its netlist is flat and its cell report has
