@@ -52,19 +52,21 @@ PASS_LINE := ^[0-9]+ passed, 0 failed$$
 
 # CONTINUOUS INTEGRATION
 # The steps share no output except the model library, which is built first,
-# so they run side by side, the longest first. Each step keeps its own jobs
-# (test and coverage four, mutants MUTANT_JOBS), and every Verilator build
+# so they run side by side, the longest first. Test and coverage keep four
+# jobs each and mutants MUTANT_JOBS. The job slots past one a step go to the
+# tops, proofs and link builds of the short steps. Every Verilator build
 # converts and compiles on CI_NPROC threads, to keep the machine's memory in
 # bounds. A failing step does not stop the others. Each step's time goes to
 # $(BUILD)/ci/times.
 CI_STEPS := test coverage mutants link lint formal elab
+CI_JOBS ?= 10
 CI_NPROC ?= 2
 CI_MUTANT_JOBS ?= $(NPROC)
 
 ci: $(TB_MODEL)
 	@rm -rf $(BUILD)/ci; mkdir -p $(BUILD)/ci
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j $(words $(CI_STEPS)) -O $(addprefix ci-,$(CI_STEPS)); \
+	$(MAKE) --no-print-directory -k -j $(CI_JOBS) -O $(addprefix ci-,$(CI_STEPS)); \
 	status=$$?; cat $(BUILD)/ci/*.time > $(BUILD)/ci/times; \
 	echo "ci: $$(( $$(date +%s) - start )) s"; sed 's/^/ci: /' $(BUILD)/ci/times; exit $$status
 
