@@ -52,16 +52,21 @@ PASS_LINE := ^[0-9]+ passed, 0 failed$$
 
 # CONTINUOUS INTEGRATION
 # The steps share no output except the model library, which is built first,
-# so they run side by side, the longest first. Test and coverage keep four
-# jobs each and mutants MUTANT_JOBS. The job slots past one a step go to the
-# tops, proofs and link builds of the short steps. Every Verilator build
-# converts and compiles on CI_NPROC threads, to keep the machine's memory in
-# bounds. A failing step does not stop the others. Each step's time goes to
+# so they run side by side, the longest first. Every step has one job slot,
+# and the slots past those go to whichever step has work waiting, so that
+# test and coverage take over the machine when the short steps end. The
+# mutant runner keeps its own MUTANT_JOBS. Every Verilator build converts
+# and compiles on CI_NPROC threads, to keep the machine's memory in bounds.
+# A failing step does not stop the others. Each step's time goes to
 # $(BUILD)/ci/times.
 CI_STEPS := test coverage mutants link lint formal elab
-CI_JOBS ?= 10
+CI_JOBS ?= 14
 CI_NPROC ?= 2
 CI_MUTANT_JOBS ?= $(NPROC)
+
+# Test and coverage run four jobs at once, or share the slots of a calling
+# make that runs jobs side by side.
+SUB_JOBS = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j4)
 
 ci: $(TB_MODEL)
 	@rm -rf $(BUILD)/ci; mkdir -p $(BUILD)/ci
@@ -149,7 +154,7 @@ KNOWN_FAILS ?=
 
 test:
 	@rm -rf $(TB_BUILD)/results
-	@$(MAKE) --no-print-directory -j4 -k $(TEST_RESULTS) test-top || true
+	@$(MAKE) --no-print-directory $(SUB_JOBS) -k $(TEST_RESULTS) test-top || true
 	@$(call TEST_SUMMARY,test,$(TEST_RESULTS) $(TB_EXPECTED_RESULTS))
 
 # ELABORATION
@@ -231,7 +236,7 @@ coverage:
 	  case " $(TB_COVERAGE_RESULTS) " in *" $(TB_COVERAGE_DIR)/$$config-"*) ;; \
 	  *) echo "coverage: no top-level run on the $$config build"; missing=1 ;; esac; done; \
 	  [ $$missing -eq 0 ]
-	@$(MAKE) --no-print-directory -j4 -k coverage-top $(addprefix coverage-,$(COVERAGE_TESTS))
+	@$(MAKE) --no-print-directory $(SUB_JOBS) -k coverage-top $(addprefix coverage-,$(COVERAGE_TESTS))
 	@missing=0; for data in $(COVERAGE_UNIT_DATA); do \
 	  [ -s $$data ] || { echo "coverage: no data in $$data"; missing=1; }; done; \
 	  [ $$missing -eq 0 ]
