@@ -8,6 +8,7 @@
 #include "lve_regs.h"
 
 #define MAX_PORTS      8
+#define MAX_BEAT_BYTES 16
 #define WAYS           4
 #define ROWS           256
 #define ONU_ROWS       16
@@ -169,6 +170,7 @@ static port_t *ports_state;
 static int num_ports = 1;
 static int ports_built = 1;
 static int role;
+static int beat_bytes = 8;
 static int engine_ready;
 static uint32_t reg_frame_len[2];
 static uint32_t reg_grace;
@@ -194,6 +196,7 @@ typedef struct {
   int num_ports;
   int ports_built;
   int role;
+  int beat_bytes;
   int engine_ready;
   uint32_t reg_frame_len[2];
   uint32_t reg_grace;
@@ -623,17 +626,20 @@ void lve_model_init(int ports) {
   lve_model_reset();
 }
 
-/* The role is a property of the build, so a reset keeps it. */
+/* The role and the beat width are properties of the build, so a reset keeps them. */
 void lve_model_set_role(int build_role) {
   role = build_role != 0;
   num_ports = role ? 1 : ports_built;
 }
+
+void lve_model_set_beat_bytes(int bytes) { beat_bytes = bytes == 16 ? 16 : 8; }
 
 static void save_instance(instance_t *saved) {
   saved->ports_state = ports_state;
   saved->num_ports = num_ports;
   saved->ports_built = ports_built;
   saved->role = role;
+  saved->beat_bytes = beat_bytes;
   saved->engine_ready = engine_ready;
   memcpy(saved->reg_frame_len, reg_frame_len, sizeof(reg_frame_len));
   saved->reg_grace = reg_grace;
@@ -659,6 +665,7 @@ static void load_instance(const instance_t *saved) {
   num_ports = saved->num_ports;
   ports_built = saved->ports_built;
   role = saved->role;
+  beat_bytes = saved->beat_bytes;
   engine_ready = saved->engine_ready;
   memcpy(reg_frame_len, saved->reg_frame_len, sizeof(reg_frame_len));
   reg_grace = saved->reg_grace;
@@ -689,6 +696,7 @@ void lve_model_select(int instance) {
     ports_state = NULL;
     num_ports = ports_built = 1;
     role = 0;
+    beat_bytes = 8;
     retired = NULL;
     retired_count = retired_size = 0;
     used_blocks = NULL;
@@ -1137,20 +1145,33 @@ static void decide(port_t *port, int dir, uint64_t user) {
 }
 
 /* BEATS */
-static int popcount8(int keep) { return __builtin_popcount((unsigned)keep & 0xFF); }
+static int full_keep(void) { return (1 << beat_bytes) - 1; }
 
-static uint64_t keep_mask(int keep) {
-  uint64_t mask = 0;
-  for (int lane = 0; lane < 8; lane++)
-    if ((keep >> lane) & 1) mask |= 0xFFull << (8 * lane);
-  return mask;
+static int popcount_keep(int keep) { return __builtin_popcount((unsigned)keep & 0xFFFF); }
+
+static void unpack_lanes(uint64_t data_lo, uint64_t data_hi, uint8_t *lanes) {
+  for (int lane = 0; lane < 8; lane++) {
+    lanes[lane] = (uint8_t)(data_lo >> (8 * lane));
+    lanes[8 + lane] = (uint8_t)(data_hi >> (8 * lane));
+  }
 }
 
-static uint64_t transform(pd_t *pd, int dir, uint64_t data) {
-  int block = pd->beat / 2;
-  uint64_t stream = 0;
+static void pack_lanes(const uint8_t *lanes, int keep, uint64_t *data_lo, uint64_t *data_hi) {
+  *data_lo = 0;
+  *data_hi = 0;
+  for (int lane = 0; lane < 8; lane++) {
+    if ((keep >> lane) & 1) *data_lo |= (uint64_t)lanes[lane] << (8 * lane);
+    if ((keep >> (8 + lane)) & 1) *data_hi |= (uint64_t)lanes[8 + lane] << (8 * lane);
+  }
+}
 
-  if (pd->action != ACT_CRYPT) return data;
+/* Beat b of a fragment takes keystream bytes from block b / 2 on 8-byte beats and from block b
+   on 16-byte beats, so both widths give the same ciphertext. */
+static void transform(pd_t *pd, int dir, uint8_t *lanes) {
+  int block = beat_bytes == 16 ? pd->beat : pd->beat / 2;
+  int first = beat_bytes == 16 ? 0 : 8 * (pd->beat % 2);
+
+  if (pd->action != ACT_CRYPT) return;
   if (block != pd->ks_block) {
     uint8_t counter[16];
     counter_block_bytes(dir, pd->fcnt, pd->index0 + (uint32_t)block, counter);
@@ -1160,9 +1181,7 @@ static uint64_t transform(pd_t *pd, int dir, uint64_t data) {
     }
     pd->ks_block = block;
   }
-  for (int lane = 0; lane < 8; lane++)
-    stream |= (uint64_t)pd->keystream[8 * (pd->beat % 2) + lane] << (8 * lane);
-  return data ^ stream;
+  for (int lane = 0; lane < beat_bytes; lane++) lanes[lane] ^= pd->keystream[first + lane];
 }
 
 static void finish(pd_t *pd) {
@@ -1176,15 +1195,18 @@ static void finish(pd_t *pd) {
   pd->in_packet = 0;
 }
 
-int lve_model_beat(int port_index, int dir, uint64_t data, int keep, int last, uint64_t user,
-                   uint64_t *out_data, int *out_keep, int *out_last, uint64_t *out_user) {
+int lve_model_beat(int port_index, int dir, uint64_t data_lo, uint64_t data_hi, int keep,
+                   int last, uint64_t user, uint64_t *out_lo, uint64_t *out_hi, int *out_keep,
+                   int *out_last, uint64_t *out_user) {
   port_t *port = &ports_state[port_index];
   pd_t *pd = &port->pd[dir];
+  uint8_t lanes[MAX_BEAT_BYTES];
   int flags = 0;
   int end_fragment = 0;
 
-  keep &= 0xFF;
-  *out_data = 0;
+  keep &= full_keep();
+  *out_lo = 0;
+  *out_hi = 0;
   *out_keep = 0;
   *out_last = 0;
   *out_user = 0;
@@ -1208,8 +1230,9 @@ int lve_model_beat(int port_index, int dir, uint64_t data, int keep, int last, u
     pd->sent = 0;
     pd->dropped = 0;
     pd->intake_bytes = 0;
-    pd->beats = (int)((length + 7) / 8);
-    pd->last_keep = length ? (int)((1u << (length - 8 * (pd->beats - 1))) - 1) : 0;
+    pd->beats = (int)((length + (uint32_t)beat_bytes - 1) / (uint32_t)beat_bytes);
+    pd->last_keep =
+        length ? (int)((1u << (length - (uint32_t)beat_bytes * (uint32_t)(pd->beats - 1))) - 1) : 0;
     decide(port, dir, user);
     flags |= LVE_BEAT_START;
   }
@@ -1221,12 +1244,12 @@ int lve_model_beat(int port_index, int dir, uint64_t data, int keep, int last, u
        take no delay-line entry and their bytes are counted as length whatever the class. */
     if (pd->skipping) {
       flags |= LVE_BEAT_INTAKE;
-      pd->intake_bytes += (uint64_t)popcount8(keep);
+      pd->intake_bytes += (uint64_t)popcount_keep(keep);
     } else {
-      pd->dropped += (uint64_t)popcount8(keep);
+      pd->dropped += (uint64_t)popcount_keep(keep);
       if (pd->length_rule && !last) {
         int final_beat = pd->beat == pd->beats - 1;
-        pd->skipping = final_beat || keep != 0xFF;
+        pd->skipping = final_beat || keep != full_keep();
       }
     }
     if (pd->action == ACT_DROP) flags |= LVE_BEAT_DROPPED;
@@ -1239,14 +1262,16 @@ int lve_model_beat(int port_index, int dir, uint64_t data, int keep, int last, u
     return flags;
   }
 
-  *out_data = transform(pd, dir, data) & keep_mask(keep);
+  unpack_lanes(data_lo, data_hi, lanes);
+  transform(pd, dir, lanes);
+  pack_lanes(lanes, keep, out_lo, out_hi);
   *out_keep = keep;
   *out_user = pd->desc;
 
   if (pd->length_rule) {
     int final_beat = pd->beat == pd->beats - 1;
     int fault = 0;
-    if (!final_beat && (last || keep != 0xFF)) fault = 1;
+    if (!final_beat && (last || keep != full_keep())) fault = 1;
     if (final_beat && (!last || keep != pd->last_keep)) fault = 1;
     if (fault) {
       /* an earlier check already named the class of a flagged fragment */
@@ -1259,7 +1284,7 @@ int lve_model_beat(int port_index, int dir, uint64_t data, int keep, int last, u
     end_fragment = last;
   }
 
-  pd->sent += (uint64_t)popcount8(keep);
+  pd->sent += (uint64_t)popcount_keep(keep);
   if (end_fragment) {
     *out_last = 1;
     flags |= LVE_BEAT_FRAGMENT_END | ((pd->cls & 0xF) << LVE_BEAT_CLASS_SHIFT);

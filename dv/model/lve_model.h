@@ -25,14 +25,17 @@ extern "C" {
 /* CONFIGURATION AND STATE */
 void lve_model_init(int ports);
 void lve_model_set_role(int role);                        /* 0 OLT, 1 ONU, before traffic */
+void lve_model_set_beat_bytes(int bytes);                 /* 8 or 16, before traffic */
 void lve_model_select(int instance);                      /* 0 or 1, for two engines on one link */
 void lve_model_reset(void);
 void lve_model_set_ready(int ready);
 void lve_model_write(int address, int data);
 
 /* TRAFFIC */
-int lve_model_beat(int port, int dir, uint64_t data, int keep, int last, uint64_t user,
-                   uint64_t *out_data, int *out_keep, int *out_last, uint64_t *out_user);
+/* Lane i of a beat is byte i: lanes 0 to 7 in data_lo, 8 to 15 in data_hi. */
+int lve_model_beat(int port, int dir, uint64_t data_lo, uint64_t data_hi, int keep, int last,
+                   uint64_t user, uint64_t *out_lo, uint64_t *out_hi, int *out_keep, int *out_last,
+                   uint64_t *out_user);
 
 /* COMMANDS */
 int lve_model_command(int opcode, int port, int port_id, int entry, const uint32_t *key,

@@ -23,6 +23,16 @@ static void check_words(const char *what, const uint32_t *expected, const uint32
   check(ok, what, ((uint64_t)expected[3] << 32) | expected[2], ((uint64_t)seen[3] << 32) | seen[2]);
 }
 
+/* 8-byte beats, whose high lanes must stay zero */
+static int beat64(int port, int dir, uint64_t data, int keep, int last, uint64_t user,
+                  uint64_t *out, int *out_keep, int *out_last, uint64_t *out_user) {
+  uint64_t high = 0;
+  int flags = lve_model_beat(port, dir, data, 0, keep, last, user, out, &high, out_keep, out_last,
+                             out_user);
+  check(high == 0, "high lanes of an 8-byte beat", 0, high);
+  return flags;
+}
+
 /* DESCRIPTORS */
 static uint64_t desc(int port_id, int length, int offset, int fcnt_low) {
   return (uint64_t)port_id | ((uint64_t)length << 16) | ((uint64_t)offset << 30) |
@@ -32,7 +42,7 @@ static uint64_t desc(int port_id, int length, int offset, int fcnt_low) {
 static void mark(int port, int dir, uint64_t fcnt) {
   uint64_t data, user;
   int keep, last;
-  lve_model_beat(port, dir, 0, 0, 1, fcnt, &data, &keep, &last, &user);
+  beat64(port, dir, 0, 0, 1, fcnt, &data, &keep, &last, &user);
 }
 
 /* One-beat fragment; returns the class flags of its last beat. */
@@ -40,7 +50,7 @@ static int fragment8(int port, int dir, int port_id, int offset, uint64_t fcnt, 
                      uint64_t *out) {
   uint64_t user;
   int keep, last;
-  int flags = lve_model_beat(port, dir, payload, 0xFF, 1, desc(port_id, 8, offset, (int)fcnt),
+  int flags = beat64(port, dir, payload, 0xFF, 1, desc(port_id, 8, offset, (int)fcnt),
                              out, &keep, &last, &user);
   return flags;
 }
@@ -408,14 +418,14 @@ static void ecc_cases(void) {
     lve_model_command(LVE_OP_INSERT, 1, 0x101, entry_word(1, 0, 1, 0), key_1, 0, &read_word);
     mark(1, 1, 5);
     mark(1, 1, 6);
-    lve_model_beat(1, 1, 0, 0, 1, burst, &out, &keep, &last, &user);
+    beat64(1, 1, 0, 0, 1, burst, &out, &keep, &last, &user);
     uint64_t us_desc = desc(0x101, 8, 0, 6) | (1ull << 49);
-    flags = lve_model_beat(1, 1, 0x99, 0xFF, 1, us_desc, &out, &keep, &last, &user);
+    flags = beat64(1, 1, 0x99, 0xFF, 1, us_desc, &out, &keep, &last, &user);
     check(flags_class(flags) == LVE_CLASS_NONE && (flags & LVE_BEAT_CRYPT), "US clean read", 0,
           flags_class(flags));
     lve_model_key_flip(1, 2, 64);
     lve_model_key_flip(1, 2, 66);
-    flags = lve_model_beat(1, 1, 0x99, 0xFF, 1, desc(0x101, 8, 8, 6) | (1ull << 49), &out, &keep,
+    flags = beat64(1, 1, 0x99, 0xFF, 1, desc(0x101, 8, 8, 6) | (1ull << 49), &out, &keep,
                            &last, &user);
     check(flags_class(flags) == LVE_CLASS_KEY && !(flags & LVE_BEAT_DROPPED) && out == 0x99 &&
               ((user >> 56) & 0x1F) == (0x10 | LVE_CLASS_KEY) && ((user >> 49) & 3) == 1,
@@ -447,7 +457,7 @@ static uint64_t burst_word(uint32_t offset, uint32_t length, int owner) {
 static void burst(uint32_t offset, uint32_t length, int owner) {
   uint64_t data, user;
   int keep, last;
-  lve_model_beat(0, 1, 0, 0, 1, burst_word(offset, length, owner), &data, &keep, &last, &user);
+  beat64(0, 1, 0, 0, 1, burst_word(offset, length, owner), &data, &keep, &last, &user);
 }
 
 static void frames(int dir, uint64_t first, uint64_t last) {
@@ -459,7 +469,7 @@ static int beat8(int dir, int port_id, int offset, uint64_t fcnt, int key_index,
                  uint64_t *out, uint64_t *user) {
   int keep, last;
   uint64_t head = desc(port_id, 8, offset, (int)fcnt) | ((uint64_t)key_index << 49);
-  return lve_model_beat(0, dir, payload, 0xFF, 1, head, out, &keep, &last, user);
+  return beat64(0, dir, payload, 0xFF, 1, head, out, &keep, &last, user);
 }
 
 static int out_key_index(uint64_t user) { return (int)((user >> 49) & 3); }
@@ -507,7 +517,7 @@ static void onu_cases(void) {
   lve_model_set_role(1);
 
   /* receive before ready */
-  flags = lve_model_beat(0, 0, 0, 0, 1, 40, &out, &keep, &last, &user);
+  flags = beat64(0, 0, 0, 0, 1, 40, &out, &keep, &last, &user);
   check(!(flags & LVE_BEAT_EMIT), "ONU DS mark before ready discarded", 0, (uint64_t)flags);
   flags = beat8(0, unicast, 0, 40, 1, payload, &out, &user);
   check(dropped(flags, LVE_CLASS_INIT), "ONU DS fragment before ready is init", LVE_CLASS_INIT,
@@ -657,7 +667,7 @@ static void onu_cases(void) {
   lve_model_counter(0, 1, LVE_CLASS_BURST, &frags, &bytes);
   check(frags == frags_before + 3 && bytes == bytes_before + 24, "ONU US burst counts",
         bytes_before + 24, bytes);
-  flags = lve_model_beat(0, 1, payload, 0xFF, 1, desc(unicast, 8, 80, 43) | (1ull << 51), &out,
+  flags = beat64(0, 1, payload, 0xFF, 1, desc(unicast, 8, 80, 43) | (1ull << 51), &out,
                          &keep, &last, &user);
   check(dropped(flags, LVE_CLASS_HEADER), "ONU US header error dropped", LVE_CLASS_HEADER,
         flags_class(flags));
@@ -793,7 +803,7 @@ static void onu_cases(void) {
     burst(0, 256, 0);
     for (int beat = 0; beat < 4; beat++) {
       uint64_t head = beat == 0 ? desc(unicast, 32, 16, 71) : 0;
-      lve_model_beat(0, 1, plain[beat], 0xFF, beat == 3, head, &cipher[beat], &keep, &last,
+      beat64(0, 1, plain[beat], 0xFF, beat == 3, head, &cipher[beat], &keep, &last,
                      &user);
       if (cipher[beat] != keystream_lanes(1, keys[14], 71, 2 + beat / 2, beat % 2, plain[beat]))
         direct = 0;
@@ -810,7 +820,7 @@ static void onu_cases(void) {
     burst(0, 256, 9);
     for (int beat = 0; beat < 4; beat++) {
       uint64_t head = beat == 0 ? desc(unicast, 32, 16, 71) | (1ull << 49) : 0;
-      flags = lve_model_beat(0, 1, cipher[beat], 0xFF, beat == 3, head, &back[beat], &keep,
+      flags = beat64(0, 1, cipher[beat], 0xFF, beat == 3, head, &back[beat], &keep,
                              &last, &user);
       if (!(flags & LVE_BEAT_CRYPT) || back[beat] != plain[beat]) identical = 0;
     }
@@ -930,7 +940,7 @@ int main(void) {
     uint64_t user;
     int keep, last;
     mark(0, 0, 9);
-    flags = lve_model_beat(0, 0, 0, 0xFF, 1, desc(first, 16, 0, 9), &out, &keep, &last, &user);
+    flags = beat64(0, 0, 0, 0xFF, 1, desc(first, 16, 0, 9), &out, &keep, &last, &user);
     check(flags_class(flags) == LVE_CLASS_LENGTH && last && ((user >> 60) & 1),
           "TLAST early", LVE_CLASS_LENGTH, flags_class(flags));
   }
@@ -942,10 +952,10 @@ int main(void) {
     lve_model_counter(0, 0, LVE_CLASS_FRAME, &frags_before, &bytes_before);
     lve_model_counter(0, 0, LVE_CLASS_LENGTH, &frags, &length_before);
     mark(0, 0, 10);
-    lve_model_beat(0, 0, 0, 0xFF, 0, desc(first, 16, 0, 3), &out, &keep, &last, &user);
-    lve_model_beat(0, 0, 0, 0xFF, 0, 0, &out, &keep, &last, &user);
-    lve_model_beat(0, 0, 0, 0xFF, 0, 0, &out, &keep, &last, &user);
-    flags = lve_model_beat(0, 0, 0, 0x07, 1, 0, &out, &keep, &last, &user);
+    beat64(0, 0, 0, 0xFF, 0, desc(first, 16, 0, 3), &out, &keep, &last, &user);
+    beat64(0, 0, 0, 0xFF, 0, 0, &out, &keep, &last, &user);
+    beat64(0, 0, 0, 0xFF, 0, 0, &out, &keep, &last, &user);
+    flags = beat64(0, 0, 0, 0x07, 1, 0, &out, &keep, &last, &user);
     lve_model_counter(0, 0, LVE_CLASS_FRAME, &frags, &bytes);
     check(flags_class(flags) == LVE_CLASS_FRAME && frags == frags_before + 1 &&
               bytes == bytes_before + 16,
@@ -962,14 +972,14 @@ int main(void) {
     mark(0, 1, 100);
     mark(0, 1, 101);
     mark(0, 1, 103);
-    flags = lve_model_beat(0, 1, 0, 0xFF, 1, desc(first, 8, 0, 103) | (1ull << 51), &out, &keep,
+    flags = beat64(0, 1, 0, 0xFF, 1, desc(first, 8, 0, 103) | (1ull << 51), &out, &keep,
                            &last, &user);
     check(lve_model_confirmed(0, 1, &count) && count == 101, "header error confirms no skip", 101,
           count);
-    flags = lve_model_beat(0, 1, 0, 0xFF, 1, desc(first, 8, 3, 103), &out, &keep, &last, &user);
+    flags = beat64(0, 1, 0, 0xFF, 1, desc(first, 8, 3, 103), &out, &keep, &last, &user);
     check(lve_model_confirmed(0, 1, &count) && count == 101, "descriptor error confirms no skip",
           101, count);
-    flags = lve_model_beat(0, 1, 0, 0xFF, 1, desc(first, 8, 8, 103), &out, &keep, &last, &user);
+    flags = beat64(0, 1, 0, 0xFF, 1, desc(first, 8, 8, 103), &out, &keep, &last, &user);
     check(lve_model_confirmed(0, 1, &count) && count == 103, "good fragment confirms the skip",
           103, count);
   }
@@ -981,14 +991,14 @@ int main(void) {
     lve_model_counter(0, 0, LVE_CLASS_LENGTH, &length_frags, &length_bytes);
     lve_model_counter(0, 0, LVE_CLASS_PORT_ID, &port_frags, &port_bytes);
     mark(0, 0, 11);
-    lve_model_beat(0, 0, 0, 0xFF, 0, desc(0x7777, 32, 0, 11), &out, &keep, &last, &user);
-    flags = lve_model_beat(0, 0, 0, 0x0F, 0, 0, &out, &keep, &last, &user);
+    beat64(0, 0, 0, 0xFF, 0, desc(0x7777, 32, 0, 11), &out, &keep, &last, &user);
+    flags = beat64(0, 0, 0, 0x0F, 0, 0, &out, &keep, &last, &user);
     check((flags & LVE_BEAT_DROPPED) && !(flags & LVE_BEAT_INTAKE), "dropped faulty beat queued",
           LVE_BEAT_DROPPED, (uint64_t)flags);
-    flags = lve_model_beat(0, 0, 0, 0xFF, 0, 0, &out, &keep, &last, &user);
+    flags = beat64(0, 0, 0, 0xFF, 0, 0, &out, &keep, &last, &user);
     check((flags & LVE_BEAT_INTAKE) != 0, "beat after partial TKEEP at intake", LVE_BEAT_INTAKE,
           (uint64_t)flags);
-    flags = lve_model_beat(0, 0, 0, 0xFF, 1, 0, &out, &keep, &last, &user);
+    flags = beat64(0, 0, 0, 0xFF, 1, 0, &out, &keep, &last, &user);
     check(flags_class(flags) == LVE_CLASS_PORT_ID, "dropped fragment keeps its class",
           LVE_CLASS_PORT_ID, flags_class(flags));
     lve_model_counter(0, 0, LVE_CLASS_PORT_ID, &frags, &bytes);
@@ -1000,15 +1010,15 @@ int main(void) {
 
     lve_model_counter(0, 0, LVE_CLASS_LENGTH, &length_frags, &length_bytes);
     lve_model_counter(0, 0, LVE_CLASS_NONE, &frags, &none_bytes);
-    lve_model_beat(0, 0, 0, 0xFF, 0, desc(first, 32, 32, 11), &out, &keep, &last, &user);
-    flags = lve_model_beat(0, 0, 0, 0x0F, 0, 0, &out, &keep, &last, &user);
+    beat64(0, 0, 0, 0xFF, 0, desc(first, 32, 32, 11), &out, &keep, &last, &user);
+    flags = beat64(0, 0, 0, 0x0F, 0, 0, &out, &keep, &last, &user);
     check((flags & LVE_BEAT_FRAGMENT_END) && flags_class(flags) == LVE_CLASS_LENGTH && last &&
               ((user >> 56) & 0x1F) == (0x10 | LVE_CLASS_LENGTH),
           "partial TKEEP ends the fragment", LVE_CLASS_LENGTH, flags_class(flags));
-    flags = lve_model_beat(0, 0, 0, 0xFF, 0, 0, &out, &keep, &last, &user);
+    flags = beat64(0, 0, 0, 0xFF, 0, 0, &out, &keep, &last, &user);
     check((flags & LVE_BEAT_INTAKE) && !(flags & LVE_BEAT_EMIT), "cut fragment beat at intake",
           LVE_BEAT_INTAKE, (uint64_t)flags);
-    lve_model_beat(0, 0, 0, 0xFF, 1, 0, &out, &keep, &last, &user);
+    beat64(0, 0, 0, 0xFF, 1, 0, &out, &keep, &last, &user);
     lve_model_counter(0, 0, LVE_CLASS_LENGTH, &frags, &bytes);
     check(frags == length_frags + 1 && bytes == length_bytes + 16, "cut fragment under length",
           length_bytes + 16, bytes);
