@@ -52,17 +52,24 @@ static const uint8_t h3_table[WAYS][16] = {
 /* DESCRIPTOR AND MARK FIELDS */
 #define DESC_PORT_ID(u)   ((uint32_t)((u) & 0xFFFF))
 #define DESC_LENGTH(u)    ((uint32_t)(((u) >> 16) & 0x3FFF))
-#define DESC_OFFSET(u)    ((uint32_t)(((u) >> 30) & 0x3FFFF))
-#define DESC_KEY_INDEX(u) ((int)(((u) >> 49) & 0x3))
-#define DESC_HDR_ERR(u)   ((int)(((u) >> 51) & 0x1))
-#define DESC_FCNT_LOW(u)  ((int)(((u) >> 52) & 0xF))
-#define DESC_HEAD_MASK    0x00FFFFFFFFFFFFFFull
-#define DESC_KEY_CLEAR    (~(0x3ull << 49))
+#define DESC_OFFSET(u)    ((uint32_t)(((u) >> 30) & 0x7FFFF))
+#define DESC_KEY_SHIFT    50
+#define DESC_KEY_INDEX(u) ((int)(((u) >> DESC_KEY_SHIFT) & 0x3))
+#define DESC_HDR_ERR(u)   ((int)(((u) >> 52) & 0x1))
+#define DESC_FCNT_LOW(u)  ((int)(((u) >> 53) & 0xF))
+#define DESC_HEAD_MASK    0x01FFFFFFFFFFFFFFull
+#define DESC_KEY_CLEAR    (~(0x3ull << DESC_KEY_SHIFT))
+#define DESC_CLASS_SHIFT  57
+#define DESC_ERR          (1ull << 61)
 #define MARK_IS_BURST(u)  ((int)(((u) >> 63) & 0x1))
 #define MARK_FCNT(u)      ((u) & FCNT_MASK)
-#define BURST_OFFSET(u)   ((uint32_t)((u) & 0x3FFFF))
-#define BURST_LENGTH(u)   ((uint32_t)(((u) >> 18) & 0x3FFFF))
-#define BURST_ONU(u)      ((int)(((u) >> 36) & 0x7F))
+#define BURST_OFFSET(u)   ((uint32_t)((u) & 0x7FFFF))
+#define BURST_LENGTH(u)   ((uint32_t)(((u) >> 19) & 0x7FFFF))
+#define BURST_ONU(u)      ((int)(((u) >> 38) & 0x7F))
+
+/* FRAMES */
+#define FRAME_LEN_MASK    0x7FFFFu
+#define FRAME_LEN_RESET   524280u
 
 typedef struct {
   int valid;
@@ -713,7 +720,7 @@ void lve_model_select(int instance) {
 void lve_model_reset(void) {
   if (ports_state == NULL) ports_state = (port_t *)calloc(MAX_PORTS, sizeof(port_t));
   memset(ports_state, 0, MAX_PORTS * sizeof(port_t));
-  reg_frame_len[0] = reg_frame_len[1] = LVE_FRAME_LEN_RESET;
+  reg_frame_len[0] = reg_frame_len[1] = FRAME_LEN_RESET;
   reg_grace = LVE_GRACE_RESET;
   reg_policy = 0;
   engine_ready = 0;
@@ -723,7 +730,7 @@ void lve_model_reset(void) {
   irq_may = 0;
   alternative = -1;
   for (int port = 0; port < MAX_PORTS; port++)
-    for (int dir = 0; dir < 2; dir++) ports_state[port].pd[dir].frame_len = LVE_FRAME_LEN_RESET;
+    for (int dir = 0; dir < 2; dir++) ports_state[port].pd[dir].frame_len = FRAME_LEN_RESET;
 }
 
 void lve_model_set_ready(int ready) { engine_ready = ready != 0; }
@@ -731,8 +738,8 @@ void lve_model_set_ready(int ready) { engine_ready = ready != 0; }
 void lve_model_write(int address, int data) {
   uint32_t value = (uint32_t)data;
   switch ((uint32_t)address) {
-    case LVE_FRAME_LEN_DS: reg_frame_len[0] = value & LVE_FRAME_LEN_MASK; break;
-    case LVE_FRAME_LEN_US: reg_frame_len[1] = value & LVE_FRAME_LEN_MASK; break;
+    case LVE_FRAME_LEN_DS: reg_frame_len[0] = value & FRAME_LEN_MASK; break;
+    case LVE_FRAME_LEN_US: reg_frame_len[1] = value & FRAME_LEN_MASK; break;
     case LVE_GRACE: reg_grace = value & LVE_GRACE_MASK; break;
     case LVE_RX_POLICY: reg_policy = value & LVE_RX_POLICY_MASK; break;
     case LVE_IRQ_STATUS: irq_clear(value); break;
@@ -1136,7 +1143,7 @@ static void decide(port_t *port, int dir, uint64_t user) {
   pd->cls = cls;
   pd->decision_cls = cls;
   if (cls == LVE_CLASS_NONE) {
-    pd->desc = (pd->desc & DESC_KEY_CLEAR) | ((uint64_t)key_index << 49);
+    pd->desc = (pd->desc & DESC_KEY_CLEAR) | ((uint64_t)key_index << DESC_KEY_SHIFT);
   } else if (dir == tx_dir() || (reg_policy & LVE_RX_POLICY_DROP(cls))) {
     pd->action = ACT_DROP;
   } else {
@@ -1289,7 +1296,7 @@ int lve_model_beat(int port_index, int dir, uint64_t data_lo, uint64_t data_hi, 
     *out_last = 1;
     flags |= LVE_BEAT_FRAGMENT_END | ((pd->cls & 0xF) << LVE_BEAT_CLASS_SHIFT);
     if (pd->cls != LVE_CLASS_NONE)
-      *out_user |= (1ull << 60) | ((uint64_t)(pd->cls & 0xF) << 56);
+      *out_user |= DESC_ERR | ((uint64_t)(pd->cls & 0xF) << DESC_CLASS_SHIFT);
   }
   flags |= LVE_BEAT_EMIT;
   pd->beat++;

@@ -34,10 +34,21 @@ static int beat64(int port, int dir, uint64_t data, int keep, int last, uint64_t
 }
 
 /* DESCRIPTORS */
+#define KEY_INDEX_SHIFT    50
+#define HDR_ERR            (1ull << 52)
+#define FCNT_LOW_SHIFT     53
+#define ERROR_SHIFT        57  /* err_class, then err */
+#define ERR                (1ull << 61)
+#define BURST              (1ull << 63)
+#define BURST_LENGTH_SHIFT 19
+#define BURST_OWNER_SHIFT  38
+
 static uint64_t desc(int port_id, int length, int offset, int fcnt_low) {
   return (uint64_t)port_id | ((uint64_t)length << 16) | ((uint64_t)offset << 30) |
-         ((uint64_t)(fcnt_low & 0xF) << 52);
+         ((uint64_t)(fcnt_low & 0xF) << FCNT_LOW_SHIFT);
 }
+
+static uint64_t key_field(int key_index) { return (uint64_t)key_index << KEY_INDEX_SHIFT; }
 
 static void mark(int port, int dir, uint64_t fcnt) {
   uint64_t data, user;
@@ -414,21 +425,21 @@ static void ecc_cases(void) {
   {
     uint64_t user;
     int keep, last;
-    uint64_t burst = (1ull << 63) | (64ull << 18) | (1ull << 36);
+    uint64_t burst = BURST | (64ull << BURST_LENGTH_SHIFT) | (1ull << BURST_OWNER_SHIFT);
     lve_model_command(LVE_OP_INSERT, 1, 0x101, entry_word(1, 0, 1, 0), key_1, 0, &read_word);
     mark(1, 1, 5);
     mark(1, 1, 6);
     beat64(1, 1, 0, 0, 1, burst, &out, &keep, &last, &user);
-    uint64_t us_desc = desc(0x101, 8, 0, 6) | (1ull << 49);
+    uint64_t us_desc = desc(0x101, 8, 0, 6) | key_field(1);
     flags = beat64(1, 1, 0x99, 0xFF, 1, us_desc, &out, &keep, &last, &user);
     check(flags_class(flags) == LVE_CLASS_NONE && (flags & LVE_BEAT_CRYPT), "US clean read", 0,
           flags_class(flags));
     lve_model_key_flip(1, 2, 64);
     lve_model_key_flip(1, 2, 66);
-    flags = beat64(1, 1, 0x99, 0xFF, 1, desc(0x101, 8, 8, 6) | (1ull << 49), &out, &keep,
+    flags = beat64(1, 1, 0x99, 0xFF, 1, desc(0x101, 8, 8, 6) | key_field(1), &out, &keep,
                            &last, &user);
     check(flags_class(flags) == LVE_CLASS_KEY && !(flags & LVE_BEAT_DROPPED) && out == 0x99 &&
-              ((user >> 56) & 0x1F) == (0x10 | LVE_CLASS_KEY) && ((user >> 49) & 3) == 1,
+              ((user >> ERROR_SHIFT) & 0x1F) == (0x10 | LVE_CLASS_KEY) && ((user >> KEY_INDEX_SHIFT) & 3) == 1,
           "US uncorrectable read flagged", LVE_CLASS_KEY, flags_class(flags));
     outcome = row_state(1, 2, &flips0, &flips1, &valid, &poisoned);
     lve_model_ecc_counts(1, &corrected_min, &corrected_max, &uncorrectable);
@@ -451,7 +462,8 @@ static void ecc_cases(void) {
 
 /* ONU ROLE */
 static uint64_t burst_word(uint32_t offset, uint32_t length, int owner) {
-  return (1ull << 63) | offset | ((uint64_t)length << 18) | ((uint64_t)owner << 36);
+  return BURST | offset | ((uint64_t)length << BURST_LENGTH_SHIFT) |
+         ((uint64_t)owner << BURST_OWNER_SHIFT);
 }
 
 static void burst(uint32_t offset, uint32_t length, int owner) {
@@ -468,13 +480,13 @@ static void frames(int dir, uint64_t first, uint64_t last) {
 static int beat8(int dir, int port_id, int offset, uint64_t fcnt, int key_index, uint64_t payload,
                  uint64_t *out, uint64_t *user) {
   int keep, last;
-  uint64_t head = desc(port_id, 8, offset, (int)fcnt) | ((uint64_t)key_index << 49);
+  uint64_t head = desc(port_id, 8, offset, (int)fcnt) | key_field(key_index);
   return beat64(0, dir, payload, 0xFF, 1, head, out, &keep, &last, user);
 }
 
-static int out_key_index(uint64_t user) { return (int)((user >> 49) & 3); }
+static int out_key_index(uint64_t user) { return (int)((user >> KEY_INDEX_SHIFT) & 3); }
 
-static int out_error(uint64_t user) { return (int)((user >> 56) & 0x1F); }
+static int out_error(uint64_t user) { return (int)((user >> ERROR_SHIFT) & 0x1F); }
 
 static int passed_crypt(int flags) {
   return flags_class(flags) == LVE_CLASS_NONE && (flags & LVE_BEAT_CRYPT) &&
@@ -667,7 +679,7 @@ static void onu_cases(void) {
   lve_model_counter(0, 1, LVE_CLASS_BURST, &frags, &bytes);
   check(frags == frags_before + 3 && bytes == bytes_before + 24, "ONU US burst counts",
         bytes_before + 24, bytes);
-  flags = beat64(0, 1, payload, 0xFF, 1, desc(unicast, 8, 80, 43) | (1ull << 51), &out,
+  flags = beat64(0, 1, payload, 0xFF, 1, desc(unicast, 8, 80, 43) | HDR_ERR, &out,
                          &keep, &last, &user);
   check(dropped(flags, LVE_CLASS_HEADER), "ONU US header error dropped", LVE_CLASS_HEADER,
         flags_class(flags));
@@ -819,7 +831,7 @@ static void onu_cases(void) {
     frames(1, 70, 71);
     burst(0, 256, 9);
     for (int beat = 0; beat < 4; beat++) {
-      uint64_t head = beat == 0 ? desc(unicast, 32, 16, 71) | (1ull << 49) : 0;
+      uint64_t head = beat == 0 ? desc(unicast, 32, 16, 71) | key_field(1) : 0;
       flags = beat64(0, 1, cipher[beat], 0xFF, beat == 3, head, &back[beat], &keep,
                              &last, &user);
       if (!(flags & LVE_BEAT_CRYPT) || back[beat] != plain[beat]) identical = 0;
@@ -941,7 +953,7 @@ int main(void) {
     int keep, last;
     mark(0, 0, 9);
     flags = beat64(0, 0, 0, 0xFF, 1, desc(first, 16, 0, 9), &out, &keep, &last, &user);
-    check(flags_class(flags) == LVE_CLASS_LENGTH && last && ((user >> 60) & 1),
+    check(flags_class(flags) == LVE_CLASS_LENGTH && last && (user & ERR),
           "TLAST early", LVE_CLASS_LENGTH, flags_class(flags));
   }
 
@@ -972,7 +984,7 @@ int main(void) {
     mark(0, 1, 100);
     mark(0, 1, 101);
     mark(0, 1, 103);
-    flags = beat64(0, 1, 0, 0xFF, 1, desc(first, 8, 0, 103) | (1ull << 51), &out, &keep,
+    flags = beat64(0, 1, 0, 0xFF, 1, desc(first, 8, 0, 103) | HDR_ERR, &out, &keep,
                            &last, &user);
     check(lve_model_confirmed(0, 1, &count) && count == 101, "header error confirms no skip", 101,
           count);
@@ -1013,7 +1025,7 @@ int main(void) {
     beat64(0, 0, 0, 0xFF, 0, desc(first, 32, 32, 11), &out, &keep, &last, &user);
     flags = beat64(0, 0, 0, 0x0F, 0, 0, &out, &keep, &last, &user);
     check((flags & LVE_BEAT_FRAGMENT_END) && flags_class(flags) == LVE_CLASS_LENGTH && last &&
-              ((user >> 56) & 0x1F) == (0x10 | LVE_CLASS_LENGTH),
+              ((user >> ERROR_SHIFT) & 0x1F) == (0x10 | LVE_CLASS_LENGTH),
           "partial TKEEP ends the fragment", LVE_CLASS_LENGTH, flags_class(flags));
     flags = beat64(0, 0, 0, 0xFF, 0, 0, &out, &keep, &last, &user);
     check((flags & LVE_BEAT_INTAKE) && !(flags & LVE_BEAT_EMIT), "cut fragment beat at intake",
