@@ -18,7 +18,7 @@
 #define CONTEXTS       (ONUS + 1)
 #define BCAST_CONTEXT  ONUS
 #define FCNT_MASK      0xFFFFFFFFFFFFull
-#define HW_INDEX_LIMIT 32768u
+#define HW_INDEX_LIMIT 65536u
 #define INSTANCES      2
 
 /* KEY STORE PROTECTION */
@@ -79,8 +79,8 @@ typedef struct {
   int encrypt;
 } entry_t;
 
+/* A cleared mark is (0, 0), which admits every use. */
 typedef struct {
-  int valid;
   uint64_t frame;
   uint32_t index;
 } mark_t;
@@ -909,8 +909,7 @@ int lve_model_command(int opcode, int port_index, int port_id, int entry_word, c
       words_to_bytes(key, target->key);
       target->valid = 1;
       target->fresh = 1;
-      target->high_water[0].valid = 0;
-      target->high_water[1].valid = 0;
+      memset(target->high_water, 0, sizeof(target->high_water));
       enter_row(port, target, slot_row(context, slot));
       return LVE_RES_OK;
     }
@@ -1105,19 +1104,20 @@ static void decide(port_t *port, int dir, uint64_t user) {
       mark_t *mark = &key_slot->high_water[dir];
       uint32_t blocks = (length + 15) / 16;
       uint32_t index = offset / 8;
-      if (mark->valid && (f < mark->frame || (f == mark->frame && index < mark->index))) {
+      if (f < mark->frame || (f == mark->frame && index < mark->index)) {
         cls = LVE_CLASS_REUSE;
         fragment_read(port, key_slot, slot_row(context, slot), 0);
       } else {
         fragment_read(port, key_slot, slot_row(context, slot), 1);
-        mark->valid = 1;
+        /* A fragment inside its frame keeps the next index below 2^16, so the mark has no
+           roll-over. */
         if (index + blocks >= HW_INDEX_LIMIT) {
-          mark->frame = (f + 1) & FCNT_MASK;
-          mark->index = 0;
-        } else {
-          mark->frame = f;
-          mark->index = index + blocks;
+          fprintf(stderr, "model: high-water index %u out of range, port %d dir %d frame %llu\n",
+                  index + blocks, (int)(port - ports_state), dir, (unsigned long long)f);
+          violations++;
         }
+        mark->frame = f;
+        mark->index = index + blocks;
         pd->action = ACT_CRYPT;
         key_index = slot + 1;
         memcpy(pd->key, key_slot->key, 16);
