@@ -67,7 +67,12 @@ static const uint8_t h3_table[WAYS][16] = {
 #define BURST_LENGTH(u)   ((uint32_t)(((u) >> 19) & 0x7FFFF))
 #define BURST_ONU(u)      ((int)(((u) >> 38) & 0x7F))
 
-/* FRAMES */
+/* REGISTERS */
+#define ID_VALUE          0x4C564530u
+#define VERSION_VALUE     0x00010300u
+#define CONFIG_PIPELINES_SHIFT 4
+#define CONFIG_ROLE_SHIFT 8
+#define CONFIG_BEAT_SHIFT 10
 #define FRAME_LEN_MASK    0x7FFFFu
 #define FRAME_LEN_RESET   524280u
 
@@ -178,6 +183,7 @@ static int num_ports = 1;
 static int ports_built = 1;
 static int role;
 static int beat_bytes = 8;
+static int pipelines;
 static int engine_ready;
 static uint32_t reg_frame_len[2];
 static uint32_t reg_grace;
@@ -204,6 +210,7 @@ typedef struct {
   int ports_built;
   int role;
   int beat_bytes;
+  int pipelines;
   int engine_ready;
   uint32_t reg_frame_len[2];
   uint32_t reg_grace;
@@ -641,12 +648,23 @@ void lve_model_set_role(int build_role) {
 
 void lve_model_set_beat_bytes(int bytes) { beat_bytes = bytes == 16 ? 16 : 8; }
 
+void lve_model_set_pipelines(int count) { pipelines = count < 0 ? 0 : count; }
+
+/* Pipelines of the shipped builds, unless set */
+static int build_pipelines(void) {
+  if (pipelines) return pipelines;
+  if (role) return 1;
+  if (beat_bytes == 16) return 5;
+  return ports_built == 8 ? 4 : ports_built;
+}
+
 static void save_instance(instance_t *saved) {
   saved->ports_state = ports_state;
   saved->num_ports = num_ports;
   saved->ports_built = ports_built;
   saved->role = role;
   saved->beat_bytes = beat_bytes;
+  saved->pipelines = pipelines;
   saved->engine_ready = engine_ready;
   memcpy(saved->reg_frame_len, reg_frame_len, sizeof(reg_frame_len));
   saved->reg_grace = reg_grace;
@@ -673,6 +691,7 @@ static void load_instance(const instance_t *saved) {
   ports_built = saved->ports_built;
   role = saved->role;
   beat_bytes = saved->beat_bytes;
+  pipelines = saved->pipelines;
   engine_ready = saved->engine_ready;
   memcpy(reg_frame_len, saved->reg_frame_len, sizeof(reg_frame_len));
   reg_grace = saved->reg_grace;
@@ -704,6 +723,7 @@ void lve_model_select(int instance) {
     num_ports = ports_built = 1;
     role = 0;
     beat_bytes = 8;
+    pipelines = 0;
     retired = NULL;
     retired_count = retired_size = 0;
     used_blocks = NULL;
@@ -746,6 +766,22 @@ void lve_model_write(int address, int data) {
     case LVE_ECC_CTRL: reg_ecc_ctrl = value & ECC_CTRL_MASK; break;
     case LVE_ECC_INJECT: reg_ecc_inject = value & ECC_INJECT_MASK; break;
     default: break;
+  }
+}
+
+int lve_model_read(int address, uint32_t *value) {
+  switch ((uint32_t)address) {
+    case LVE_ID: *value = ID_VALUE; return 1;
+    case LVE_VERSION: *value = VERSION_VALUE; return 1;
+    case LVE_CONFIG:
+      *value = (uint32_t)ports_built | ((uint32_t)build_pipelines() << CONFIG_PIPELINES_SHIFT) |
+               ((uint32_t)role << CONFIG_ROLE_SHIFT) | ((uint32_t)beat_bytes << CONFIG_BEAT_SHIFT);
+      return 1;
+    case LVE_FRAME_LEN_DS: *value = reg_frame_len[0]; return 1;
+    case LVE_FRAME_LEN_US: *value = reg_frame_len[1]; return 1;
+    case LVE_GRACE: *value = reg_grace; return 1;
+    case LVE_RX_POLICY: *value = reg_policy; return 1;
+    default: *value = 0; return 0;
   }
 }
 

@@ -26,10 +26,12 @@ extern "C" {
 void lve_model_init(int ports);
 void lve_model_set_role(int role);                        /* 0 OLT, 1 ONU, before traffic */
 void lve_model_set_beat_bytes(int bytes);                 /* 8 or 16, before traffic */
+void lve_model_set_pipelines(int count);                  /* for CONFIG, 0 takes the shipped build's */
 void lve_model_select(int instance);                      /* 0 or 1, for two engines on one link */
 void lve_model_reset(void);
 void lve_model_set_ready(int ready);
 void lve_model_write(int address, int data);
+int lve_model_read(int address, uint32_t *value);         /* 1 for ID, VERSION, CONFIG and the RW setup registers */
 
 /* TRAFFIC */
 /* Lane i of a beat is byte i: lanes 0 to 7 in data_lo, 8 to 15 in data_hi. */

@@ -7,6 +7,9 @@
 extern "C" {
 #endif
 
+#define CONFIG_BEAT_BYTES_SHIFT 10u
+#define CONFIG_BEAT_BYTES_MASK  0x00007C00u
+
 typedef struct {
   const char *name;
   uint32_t value;
@@ -19,6 +22,8 @@ static const symbol_t symbols[] = {
     {"VERSION_VALUE", LVE_VERSION_VALUE},
     {"CONFIG", LVE_CONFIG},
     {"CONFIG_ROLE_ONU", LVE_CONFIG_ROLE_ONU},
+    {"CONFIG_BEAT_BYTES_SHIFT", CONFIG_BEAT_BYTES_SHIFT},
+    {"CONFIG_BEAT_BYTES_MASK", CONFIG_BEAT_BYTES_MASK},
     {"STATUS", LVE_STATUS},
     {"FRAME_LEN_DS", LVE_FRAME_LEN_DS},
     {"FRAME_LEN_US", LVE_FRAME_LEN_US},
@@ -192,6 +197,9 @@ int lve_reg_config_ports(int word) {
 }
 int lve_reg_config_pipelines(int word) {
   return (int)(((uint32_t)word & LVE_CONFIG_PIPELINES_MASK) >> LVE_CONFIG_PIPELINES_SHIFT);
+}
+int lve_reg_config_beat_bytes(int word) {
+  return (int)(((uint32_t)word & CONFIG_BEAT_BYTES_MASK) >> CONFIG_BEAT_BYTES_SHIFT);
 }
 int lve_reg_config_role(int word) { return ((uint32_t)word & LVE_CONFIG_ROLE_ONU) != 0; }
 int lve_reg_cmd_busy(int word) { return ((uint32_t)word & LVE_CMD_STATUS_BUSY) != 0; }
