@@ -1,3 +1,4 @@
+#include <openssl/evp.h>
 #include <stdint.h>
 #include <stdio.h>
 #include <string.h>
@@ -846,6 +847,489 @@ static void onu_cases(void) {
   }
 }
 
+/* WIDE BEATS AND LONG FRAMES */
+#define LAST_FRAG        (1ull << 49)
+#define MAX_FRAME        524280u
+#define MAX_FRAGMENT     16383
+#define PID_WIDE         0x0321
+#define ONU_WIDE         9
+#define PID_FAR          0x0464
+#define ONU_FAR          100
+
+int lve_reg_config_beat_bytes(int word);
+
+/* AES-128 of a counter block built from its field table, by OpenSSL alone */
+static void keystream_block(const uint8_t *key, int dir, uint64_t fcnt, uint32_t index,
+                            uint8_t *stream) {
+  uint8_t counter[16] = {0};
+  int length = 0;
+
+  counter[0] = dir ? 0x80 : 0x00;
+  for (int byte = 0; byte < 6; byte++) counter[7 + byte] = (uint8_t)(fcnt >> (40 - 8 * byte));
+  for (int byte = 0; byte < 3; byte++) counter[13 + byte] = (uint8_t)(index >> (16 - 8 * byte));
+
+  EVP_CIPHER_CTX *context = EVP_CIPHER_CTX_new();
+  int ok = context != NULL && EVP_EncryptInit_ex(context, EVP_aes_128_ecb(), NULL, key, NULL) == 1 &&
+           EVP_CIPHER_CTX_set_padding(context, 0) == 1 &&
+           EVP_EncryptUpdate(context, stream, &length, counter, 16) == 1 && length == 16;
+  check(ok, "OpenSSL keystream block", 1, 0);
+  EVP_CIPHER_CTX_free(context);
+}
+
+/* payload byte j of a fragment at offset o takes keystream byte j % 16 of block o / 8 + j / 16 */
+static void expected_payload(const uint8_t *key, int dir, uint64_t fcnt, uint32_t offset,
+                             const uint8_t *plain, int length, uint8_t *cipher) {
+  uint8_t stream[16];
+  for (int byte = 0; byte < length; byte++) {
+    if (byte % 16 == 0) keystream_block(key, dir, fcnt, offset / 8 + (uint32_t)byte / 16, stream);
+    cipher[byte] = plain[byte] ^ stream[byte % 16];
+  }
+}
+
+static void key_words(const uint8_t *key, uint32_t *words) {
+  for (int word = 0; word < 4; word++)
+    words[3 - word] = ((uint32_t)key[4 * word] << 24) | ((uint32_t)key[4 * word + 1] << 16) |
+                      ((uint32_t)key[4 * word + 2] << 8) | key[4 * word + 3];
+}
+
+static void make_key(uint8_t seed, uint8_t *key) {
+  for (int byte = 0; byte < 16; byte++) key[byte] = (uint8_t)(seed + 0x11 * byte);
+}
+
+static void make_payload(uint8_t seed, uint8_t *payload, int length) {
+  for (int byte = 0; byte < length; byte++) payload[byte] = (uint8_t)(seed + 7 * byte + (byte >> 8));
+}
+
+typedef struct {
+  int flags;          /* of the last input beat */
+  int any_flags;      /* of every input beat */
+  int beats;          /* input beats */
+  int emitted;        /* output beats */
+  int bytes;          /* output payload bytes */
+  int last_keep;      /* of the last output beat */
+  int last_out;       /* TLAST of the last output beat */
+  int clean_lanes;    /* every lane outside TKEEP was zero */
+  uint64_t first_user;
+  uint64_t last_user;
+  uint8_t data[MAX_FRAGMENT + 16];
+} fragment_t;
+
+/* One fragment of port 0 in beats of `width` bytes. A beat with a keep of -1 takes the length
+   rule's mask, any other replaces it, and `end_beat` puts TLAST on that beat. */
+static void send(int dir, int width, uint64_t head, const uint8_t *payload, int length,
+                 int end_beat, int odd_beat, int odd_keep, fragment_t *result) {
+  int beats = (length + width - 1) / width;
+  if (end_beat < 0) end_beat = beats - 1;
+
+  memset(result, 0, sizeof(*result));
+  result->clean_lanes = 1;
+  for (int beat = 0; beat <= end_beat; beat++) {
+    uint64_t lanes[2] = {0, 0}, out[2] = {0, 0}, user = 0;
+    int count = length - beat * width, keep, out_keep = 0, out_last = 0;
+    if (count > width) count = width;
+    if (count < 0) count = 0;
+    keep = (1 << count) - 1;
+    if (beat == odd_beat) keep = odd_keep;
+    for (int lane = 0; lane < width && lane < count; lane++)
+      lanes[lane / 8] |= (uint64_t)payload[beat * width + lane] << (8 * (lane % 8));
+    result->flags = lve_model_beat(0, dir, lanes[0], lanes[1], keep, beat == end_beat,
+                                   beat == 0 ? head : 0, &out[0], &out[1], &out_keep, &out_last,
+                                   &user);
+    result->any_flags |= result->flags;
+    result->beats++;
+    if (width == 8 && out[1] != 0) result->clean_lanes = 0;
+    if (!(result->flags & LVE_BEAT_EMIT)) continue;
+    for (int lane = 0; lane < 16; lane++) {
+      uint8_t byte = (uint8_t)(out[lane / 8] >> (8 * (lane % 8)));
+      if ((out_keep >> lane) & 1) result->data[result->bytes++] = byte;
+      else if (byte != 0) result->clean_lanes = 0;
+    }
+    if (result->emitted++ == 0) result->first_user = user;
+    result->last_user = user;
+    result->last_keep = out_keep;
+    result->last_out = out_last;
+  }
+}
+
+static void wide_setup(int width, int instance, const uint8_t *key) {
+  uint32_t words[4];
+  key_words(key, words);
+  lve_model_select(instance);
+  lve_model_set_role(0);
+  lve_model_init(1);
+  lve_model_set_beat_bytes(width);
+  lve_model_set_ready(1);
+  check(insert_entry(PID_WIDE, ONU_WIDE, 0, 1) == LVE_RES_OK, "wide insert", LVE_RES_OK, 1);
+  check(key_command(LVE_OP_KEY_LOAD, 0, ONU_WIDE, 0, 0, words, 0) == LVE_RES_OK, "wide key load",
+        LVE_RES_OK, 1);
+}
+
+static int encrypted(const fragment_t *fragment, const uint8_t *expected, int length) {
+  return flags_class(fragment->flags) == LVE_CLASS_NONE && (fragment->any_flags & LVE_BEAT_CRYPT) &&
+         fragment->bytes == length && memcmp(fragment->data, expected, (size_t)length) == 0 &&
+         fragment->clean_lanes && fragment->last_out;
+}
+
+static void wide_beat_cases(void) {
+  static fragment_t wide, narrow, probe;
+  uint8_t key[16], plain[64], cipher[64];
+  uint64_t frags_before, bytes_before, frags, bytes, length_before, length_bytes;
+  uint64_t head = desc(PID_WIDE, 40, 64, 41) | LAST_FRAG;
+  int violations_before;
+
+  make_key(0x10, key);
+  make_payload(0x31, plain, 64);
+  expected_payload(key, 0, 41, 64, plain, 40, cipher);
+
+  /* the same fragment on 16-byte and on 8-byte beats */
+  wide_setup(16, 0, key);
+  violations_before = lve_model_violations();
+  mark(0, 0, 40);
+  mark(0, 0, 41);
+  send(0, 16, head, plain, 40, -1, -1, 0, &wide);
+  check(wide.beats == 3 && wide.emitted == 3 && wide.last_keep == 0x00FF,
+        "40 bytes in three 16-byte beats", 0x00FF, (uint64_t)wide.last_keep);
+  check(encrypted(&wide, cipher, 40), "16-byte beats encrypt block k in beat k", cipher[0],
+        wide.data[0]);
+  check(wide.first_user == (head | key_field(1)) && wide.last_user == wide.first_user,
+        "16-byte beats keep the descriptor", head | key_field(1), wide.last_user);
+
+  wide_setup(8, 1, key);
+  mark(0, 0, 40);
+  mark(0, 0, 41);
+  send(0, 8, head, plain, 40, -1, -1, 0, &narrow);
+  check(narrow.beats == 5 && narrow.last_keep == 0xFF, "40 bytes in five 8-byte beats", 5,
+        (uint64_t)narrow.beats);
+  check(encrypted(&narrow, cipher, 40), "8-byte beats encrypt the same", cipher[0],
+        narrow.data[0]);
+  check(memcmp(wide.data, narrow.data, 40) == 0, "same ciphertext on both widths", 1, 0);
+  lve_model_select(0);
+
+  /* partial last beats of 1 to 16 bytes, after one whole beat and alone */
+  lve_model_counter(0, 0, LVE_CLASS_NONE, &frags_before, &bytes_before);
+  uint32_t offset = 128;
+  int sent = 0, good = 0, fragments = 0;
+  for (int tail = 1; tail <= 16; tail++)
+    for (int whole = 0; whole <= 1; whole++) {
+      int length = 16 * whole + tail;
+      make_payload((uint8_t)(tail + whole), plain, length);
+      expected_payload(key, 0, 41, offset, plain, length, cipher);
+      send(0, 16, desc(PID_WIDE, length, (int)offset, 41), plain, length, -1, -1, 0, &probe);
+      if (probe.beats == whole + 1 && probe.last_keep == (1 << tail) - 1 &&
+          encrypted(&probe, cipher, length))
+        good++;
+      sent += length;
+      fragments++;
+      offset += 64;
+    }
+  check(good == 32, "partial last beats of 1 to 16 bytes", 32, (uint64_t)good);
+  lve_model_counter(0, 0, LVE_CLASS_NONE, &frags, &bytes);
+  check(frags == frags_before + (uint64_t)fragments && bytes == bytes_before + (uint64_t)sent,
+        "bytes of 16-byte beats counted", bytes_before + (uint64_t)sent, bytes);
+
+  /* length rule: the last beat of 33 bytes is beat 2 with one lane */
+  make_payload(0x77, plain, 48);
+  send(0, 16, desc(PID_WIDE, 33, (int)offset, 41), plain, 33, -1, -1, 0, &probe);
+  check(probe.beats == 3 && probe.last_keep == 0x0001 && probe.flags & LVE_BEAT_FRAGMENT_END &&
+            flags_class(probe.flags) == LVE_CLASS_NONE,
+        "33 bytes end on beat 2", 0x0001, (uint64_t)probe.last_keep);
+  offset += 64;
+
+  lve_model_counter(0, 0, LVE_CLASS_LENGTH, &length_before, &length_bytes);
+  send(0, 16, desc(PID_WIDE, 33, (int)offset, 41), plain, 33, 1, -1, 0, &probe);
+  check(flags_class(probe.flags) == LVE_CLASS_LENGTH && probe.emitted == 2 && probe.last_out &&
+            out_error(probe.last_user) == (0x10 | LVE_CLASS_LENGTH),
+        "TLAST on beat 1 of 33 bytes", LVE_CLASS_LENGTH, flags_class(probe.flags));
+  offset += 64;
+
+  send(0, 16, desc(PID_WIDE, 33, (int)offset, 41), plain, 33, -1, 2, 0x0003, &probe);
+  check(flags_class(probe.flags) == LVE_CLASS_LENGTH && probe.emitted == 3 &&
+            probe.last_keep == 0x0003,
+        "wrong TKEEP on the last 16-byte beat", LVE_CLASS_LENGTH, flags_class(probe.flags));
+  offset += 64;
+
+  /* half a beat before the last: cut there, the rest dropped at intake */
+  send(0, 16, desc(PID_WIDE, 33, (int)offset, 41), plain, 33, -1, 0, 0x00FF, &probe);
+  check(flags_class(probe.flags) == LVE_CLASS_LENGTH && probe.emitted == 1 &&
+            (probe.flags & LVE_BEAT_INTAKE) && probe.bytes == 8,
+        "partial TKEEP on a 16-byte beat", LVE_CLASS_LENGTH, flags_class(probe.flags));
+  lve_model_counter(0, 0, LVE_CLASS_LENGTH, &frags, &bytes);
+  check(frags == length_before + 3 && bytes == length_bytes + 17, "16-byte beats under length",
+        length_bytes + 17, bytes);
+  offset += 64;
+
+  /* a 16-byte beat past the length with TLAST missing */
+  send(0, 16, desc(PID_WIDE, 16, (int)offset, 41), plain, 48, 2, -1, 0, &probe);
+  check(flags_class(probe.flags) == LVE_CLASS_LENGTH && probe.emitted == 1 &&
+            probe.last_keep == 0xFFFF && probe.last_out,
+        "TLAST missing on a 16-byte beat", LVE_CLASS_LENGTH, flags_class(probe.flags));
+  lve_model_counter(0, 0, LVE_CLASS_LENGTH, &frags, &bytes);
+  check(frags == length_before + 4 && bytes == length_bytes + 17 + 32,
+        "beats after a missing TLAST", length_bytes + 49, bytes);
+  check(lve_model_violations() == violations_before, "no reuse on wide beats", 0,
+        (uint64_t)(lve_model_violations() - violations_before));
+}
+
+/* Frames of 524,280 bytes, on either width */
+static void long_frame_cases(int width, int instance) {
+  static fragment_t probe;
+  static uint8_t plain[MAX_FRAGMENT + 16], cipher[MAX_FRAGMENT + 16];
+  uint8_t key[16], far_key[16];
+  uint32_t value = 0, words[4];
+  char name[96];
+  int violations_before;
+
+  make_key((uint8_t)(0x40 + width), key);
+  make_key((uint8_t)(0x80 + width), far_key);
+  wide_setup(width, instance, key);
+  violations_before = lve_model_violations();
+  check(lve_model_read(LVE_FRAME_LEN_DS, &value) && value == MAX_FRAME, "FRAME_LEN_DS reset",
+        MAX_FRAME, value);
+  check(lve_model_read(LVE_FRAME_LEN_US, &value) && value == MAX_FRAME, "FRAME_LEN_US reset",
+        MAX_FRAME, value);
+
+  /* a fragment of 16,383 bytes that ends one byte before the frame */
+  mark(0, 0, 6);
+  mark(0, 0, 7);
+  make_payload(0x5C, plain, MAX_FRAGMENT);
+  expected_payload(key, 0, 7, 507896, plain, MAX_FRAGMENT, cipher);
+  send(0, width, desc(PID_WIDE, MAX_FRAGMENT, 507896, 7), plain, MAX_FRAGMENT, -1, -1, 0, &probe);
+  snprintf(name, sizeof(name), "16,383 bytes at 507,896 on %d-byte beats", width);
+  check(encrypted(&probe, cipher, MAX_FRAGMENT) &&
+            probe.beats == (MAX_FRAGMENT + width - 1) / width &&
+            probe.last_keep == (width == 16 ? 0x7FFF : 0x7F),
+        name, 1, 0);
+
+  /* the end of the frame: descriptor checks on the wider sums */
+  mark(0, 0, 8);
+  make_payload(0xA5, plain, 16);
+  send(0, width, desc(PID_WIDE, 9, 524272, 8), plain, 9, -1, -1, 0, &probe);
+  check(flags_class(probe.flags) == LVE_CLASS_DESCRIPTOR && probe.emitted == 0,
+        "9 bytes at 524,272 overrun", LVE_CLASS_DESCRIPTOR, flags_class(probe.flags));
+  send(0, width, desc(PID_WIDE, 8, 524280, 8), plain, 8, -1, -1, 0, &probe);
+  check(flags_class(probe.flags) == LVE_CLASS_DESCRIPTOR, "8 bytes at 524,280 overrun",
+        LVE_CLASS_DESCRIPTOR, flags_class(probe.flags));
+  send(0, width, desc(PID_WIDE, MAX_FRAGMENT, 524272, 8), plain, 8, 0, -1, 0, &probe);
+  check(flags_class(probe.flags) == LVE_CLASS_DESCRIPTOR, "longest sum 540,655 overruns",
+        LVE_CLASS_DESCRIPTOR, flags_class(probe.flags));
+  expected_payload(key, 0, 8, 524272, plain, 8, cipher);
+  send(0, width, desc(PID_WIDE, 8, 524272, 8), plain, 8, -1, -1, 0, &probe);
+  check(encrypted(&probe, cipher, 8) && probe.last_keep == 0xFF,
+        "8 bytes at 524,272 use block index 65534", cipher[0], probe.data[0]);
+  send(0, width, desc(PID_WIDE, 8, 524272, 8), plain, 8, -1, -1, 0, &probe);
+  check(flags_class(probe.flags) == LVE_CLASS_DESCRIPTOR, "nothing after the frame end",
+        LVE_CLASS_DESCRIPTOR, flags_class(probe.flags));
+
+  /* replay of frame 8 after a framer restart */
+  mark(0, 0, 7);
+  mark(0, 0, 8);
+  send(0, width, desc(PID_WIDE, 8, 0, 8), plain, 8, -1, -1, 0, &probe);
+  check(flags_class(probe.flags) == LVE_CLASS_REUSE, "replay at 0 refused", LVE_CLASS_REUSE,
+        flags_class(probe.flags));
+  send(0, width, desc(PID_WIDE, 8, 524272, 8), plain, 8, -1, -1, 0, &probe);
+  check(flags_class(probe.flags) == LVE_CLASS_REUSE && (probe.flags & LVE_BEAT_DROPPED) &&
+            probe.emitted == 0,
+        "replay at 524,272 refused", LVE_CLASS_REUSE, flags_class(probe.flags));
+  mark(0, 0, 9);
+  expected_payload(key, 0, 9, 0, plain, 8, cipher);
+  send(0, width, desc(PID_WIDE, 8, 0, 9), plain, 8, -1, -1, 0, &probe);
+  check(encrypted(&probe, cipher, 8), "frame 9 from index 0", cipher[0], probe.data[0]);
+
+  /* burst fields at their limits, owner 100 in bits 44:38 */
+  key_words(far_key, words);
+  check(insert_entry(PID_FAR, ONU_FAR, 0, 1) == LVE_RES_OK, "far insert", LVE_RES_OK, 1);
+  check(key_command(LVE_OP_KEY_LOAD, 0, ONU_FAR, 0, 0, words, 0) == LVE_RES_OK, "far key load",
+        LVE_RES_OK, 1);
+  uint64_t receive = desc(PID_FAR, 8, 524272, 21) | key_field(1);
+  mark(0, 1, 20);
+  mark(0, 1, 21);
+  burst(0, MAX_FRAME, ONU_FAR);
+  expected_payload(far_key, 1, 21, 524272, plain, 8, cipher);
+  send(1, width, receive, plain, 8, -1, -1, 0, &probe);
+  check(encrypted(&probe, cipher, 8) && probe.first_user == receive,
+        "receive in a burst of 524,280 bytes", cipher[0], probe.data[0]);
+  mark(0, 1, 22);
+  burst(524272, 8, ONU_FAR);
+  receive = desc(PID_FAR, 8, 524272, 22) | key_field(1);
+  expected_payload(far_key, 1, 22, 524272, plain, 8, cipher);
+  send(1, width, receive, plain, 8, -1, -1, 0, &probe);
+  check(encrypted(&probe, cipher, 8), "burst of 8 bytes at 524,272", cipher[0], probe.data[0]);
+  mark(0, 1, 23);
+  burst(524272, 16, ONU_FAR);
+  receive = desc(PID_FAR, 8, 524272, 23) | key_field(1);
+  send(1, width, receive, plain, 8, -1, -1, 0, &probe);
+  check(flags_class(probe.flags) == LVE_CLASS_BURST && probe.emitted == 1 &&
+            memcmp(probe.data, plain, 8) == 0 &&
+            probe.last_user == (receive | ERR | ((uint64_t)LVE_CLASS_BURST << ERROR_SHIFT)),
+        "burst past the frame end", LVE_CLASS_BURST, flags_class(probe.flags));
+  mark(0, 1, 24);
+  burst(0, MAX_FRAME, 36);
+  receive = desc(PID_FAR, 8, 0, 24) | key_field(1);
+  send(1, width, receive, plain, 8, -1, -1, 0, &probe);
+  check(flags_class(probe.flags) == LVE_CLASS_BURST, "owner bit 44 read", LVE_CLASS_BURST,
+        flags_class(probe.flags));
+  check(lve_model_violations() == violations_before, "no reuse on long frames", 0,
+        (uint64_t)(lve_model_violations() - violations_before));
+  lve_model_select(0);
+}
+
+/* A cleared mark (0, 0) admits the first use, and frame counts reach 2^48 - 1. */
+static void cleared_mark_cases(void) {
+  static fragment_t probe;
+  uint8_t key[16], other[16], plain[16], cipher[16];
+  uint32_t words[4];
+  uint64_t count = 0;
+  const uint64_t top = 0xFFFFFFFFFFFFull;
+
+  make_key(0xC3, key);
+  make_key(0xD7, other);
+  make_payload(0x21, plain, 16);
+  wide_setup(16, 0, key);
+
+  mark(0, 0, top - 1);
+  mark(0, 0, top);
+  check(lve_model_confirmed(0, 0, &count) && count == top, "frame 2^48 - 1 confirmed", top,
+        count);
+  expected_payload(key, 0, top, 0, plain, 16, cipher);
+  send(0, 16, desc(PID_WIDE, 16, 0, (int)(top & 0xF)), plain, 16, -1, -1, 0, &probe);
+  check(encrypted(&probe, cipher, 16), "fragment in frame 2^48 - 1", cipher[0], probe.data[0]);
+  mark(0, 0, 0);
+  check(lve_model_confirmed(0, 0, &count) && count == 0, "frame 0 follows 2^48 - 1", 0, count);
+  send(0, 16, desc(PID_WIDE, 16, 0, 0), plain, 16, -1, -1, 0, &probe);
+  check(flags_class(probe.flags) == LVE_CLASS_REUSE, "no roll-over from 2^48 - 1 to 0",
+        LVE_CLASS_REUSE, flags_class(probe.flags));
+
+  /* zeroize and a new key: the mark is (0, 0) */
+  int read_word = 0;
+  check(lve_model_command(LVE_OP_ZEROIZE, 0, 0, 0, words, 0, &read_word) == LVE_RES_OK,
+        "zeroize", LVE_RES_OK, 1);
+  key_words(other, words);
+  check(key_command(LVE_OP_KEY_LOAD, 0, ONU_WIDE, 0, 0, words, 0) == LVE_RES_OK,
+        "load after zeroize", LVE_RES_OK, 1);
+  mark(0, 0, top);
+  mark(0, 0, 0);
+  expected_payload(other, 0, 0, 0, plain, 16, cipher);
+  send(0, 16, desc(PID_WIDE, 16, 0, 0), plain, 16, -1, -1, 0, &probe);
+  check(encrypted(&probe, cipher, 16), "cleared mark admits frame 0 index 0", cipher[0],
+        probe.data[0]);
+  mark(0, 0, top);
+  mark(0, 0, 0);
+  send(0, 16, desc(PID_WIDE, 16, 0, 0), plain, 16, -1, -1, 0, &probe);
+  check(flags_class(probe.flags) == LVE_CLASS_REUSE, "frame 0 index 0 once only",
+        LVE_CLASS_REUSE, flags_class(probe.flags));
+
+  /* the mark is now (0, 1), and block index 1 is still unused */
+  mark(0, 0, top);
+  mark(0, 0, 0);
+  expected_payload(other, 0, 0, 8, plain, 16, cipher);
+  send(0, 16, desc(PID_WIDE, 16, 8, 0), plain, 16, -1, -1, 0, &probe);
+  check(encrypted(&probe, cipher, 16), "index 1 at the mark (0, 1)", cipher[0], probe.data[0]);
+}
+
+/* Fields of the new TUSER map, each moved by at least one bit */
+static void field_map_cases(void) {
+  static fragment_t probe;
+  uint8_t key[16], plain[16], cipher[16];
+  uint32_t words[4];
+  uint64_t head;
+
+  make_key(0xE1, key);
+  make_payload(0x4B, plain, 16);
+  wide_setup(8, 0, key);
+  key_words(key, words);
+  check(insert_entry(PID_FAR, ONU_FAR, 0, 1) == LVE_RES_OK, "map insert", LVE_RES_OK, 1);
+  check(key_command(LVE_OP_KEY_LOAD, 0, ONU_FAR, 0, 0, words, 0) == LVE_RES_OK, "map key load",
+        LVE_RES_OK, 1);
+  mark(0, 0, 0x3E);
+  mark(0, 0, 0x3F);
+  mark(0, 1, 0x3E);
+  mark(0, 1, 0x3F);
+  burst(0, MAX_FRAME, ONU_FAR);
+
+  /* transmit: input key_index, err and reserved bits ignored; last_frag passed */
+  head = desc(PID_WIDE, 8, 0, 0xF) | LAST_FRAG;
+  expected_payload(key, 0, 0x3F, 0, plain, 8, cipher);
+  send(0, 8, head | key_field(3) | (3ull << 62) | (1ull << 58), plain, 8, -1, -1, 0, &probe);
+  check(encrypted(&probe, cipher, 8) && probe.first_user == (head | key_field(1)),
+        "transmit descriptor out with key_index in 51:50", head | key_field(1), probe.first_user);
+
+  /* fcnt_low in 56:53 */
+  send(0, 8, desc(PID_WIDE, 8, 8, 0x7), plain, 8, -1, -1, 0, &probe);
+  check(flags_class(probe.flags) == LVE_CLASS_FRAME, "fcnt_low read from 56:53", LVE_CLASS_FRAME,
+        flags_class(probe.flags));
+
+  /* hdr_err in 52, and bit 51 only a key_index bit */
+  send(0, 8, desc(PID_WIDE, 8, 16, 0xF) | HDR_ERR, plain, 8, -1, -1, 0, &probe);
+  check(flags_class(probe.flags) == LVE_CLASS_HEADER, "hdr_err read from 52", LVE_CLASS_HEADER,
+        flags_class(probe.flags));
+  send(0, 8, desc(PID_WIDE, 8, 24, 0xF) | (1ull << 51), plain, 8, -1, -1, 0, &probe);
+  check(flags_class(probe.flags) == LVE_CLASS_NONE, "bit 51 is no header error", LVE_CLASS_NONE,
+        flags_class(probe.flags));
+
+  /* offset bit 48 selects block index 32768 */
+  expected_payload(key, 0, 0x3F, 262144, plain, 8, cipher);
+  send(0, 8, desc(PID_WIDE, 8, 262144, 0xF), plain, 8, -1, -1, 0, &probe);
+  check(encrypted(&probe, cipher, 8), "offset bit 48", cipher[0], probe.data[0]);
+
+  /* receive: last_frag is no key index, key_index 1 in 50 */
+  head = desc(PID_FAR, 8, 0, 0xF) | LAST_FRAG;
+  send(1, 8, head, plain, 8, -1, -1, 0, &probe);
+  check(flags_class(probe.flags) == LVE_CLASS_KEY && memcmp(probe.data, plain, 8) == 0 &&
+            probe.last_user == (head | ERR | ((uint64_t)LVE_CLASS_KEY << ERROR_SHIFT)),
+        "flagged receive: err in 61, err_class in 60:57", head | ERR, probe.last_user);
+  expected_payload(key, 1, 0x3F, 8, plain, 8, cipher);
+  head = desc(PID_FAR, 8, 8, 0xF) | LAST_FRAG | key_field(1);
+  send(1, 8, head, plain, 8, -1, -1, 0, &probe);
+  check(encrypted(&probe, cipher, 8) && probe.first_user == head,
+        "receive key_index 1 from 51:50", head, probe.first_user);
+  head = desc(PID_FAR, 8, 16, 0xF) | key_field(2);
+  send(1, 8, head, plain, 8, -1, -1, 0, &probe);
+  check(flags_class(probe.flags) == LVE_CLASS_KEY, "receive key_index 2 names slot B",
+        LVE_CLASS_KEY, flags_class(probe.flags));
+
+  /* marks leave as received */
+  uint64_t data, user;
+  int keep, last;
+  uint64_t word = burst_word(524272, 8, ONU_FAR);
+  beat64(0, 1, 0, 0, 1, word, &data, &keep, &last, &user);
+  check(user == word && data == 0 && last, "burst mark passed", word, user);
+}
+
+static void register_cases(void) {
+  uint32_t value = 0;
+
+  lve_model_select(0);
+  lve_model_set_role(0);
+  lve_model_init(8);
+  lve_model_set_beat_bytes(8);
+  check(lve_model_read(LVE_VERSION, &value) && value == 0x00010300u, "VERSION", 0x00010300u,
+        value);
+  check(lve_model_read(LVE_ID, &value) && value == 0x4C564530u, "ID", 0x4C564530u, value);
+  check(lve_model_read(LVE_CONFIG, &value) && value == 0x2048u, "CONFIG default", 0x2048u, value);
+  lve_model_write(LVE_FRAME_LEN_DS, (int)0xFFFFFFFFu);
+  check(lve_model_read(LVE_FRAME_LEN_DS, &value) && value == 0x7FFFFu, "FRAME_LEN 19 bits",
+        0x7FFFFu, value);
+  lve_model_write(LVE_FRAME_LEN_DS, 8);
+  check(lve_model_read(LVE_FRAME_LEN_DS, &value) && value == 8u, "FRAME_LEN 8", 8u, value);
+  lve_model_reset();
+  check(lve_model_read(LVE_FRAME_LEN_DS, &value) && value == MAX_FRAME, "FRAME_LEN after reset",
+        MAX_FRAME, value);
+  check(!lve_model_read(LVE_CMD_STATUS, &value), "CMD_STATUS not predicted", 0, 1);
+
+  lve_model_init(4);
+  lve_model_set_beat_bytes(16);
+  check(lve_model_read(LVE_CONFIG, &value) && value == 0x4054u, "CONFIG 25G", 0x4054u, value);
+  check(lve_reg_config_beat_bytes((int)value) == 16, "CONFIG beat width decoded", 16,
+        (uint64_t)lve_reg_config_beat_bytes((int)value));
+  lve_model_set_beat_bytes(8);
+  lve_model_set_role(1);
+  lve_model_init(1);
+  check(lve_model_read(LVE_CONFIG, &value) && value == 0x2111u, "CONFIG ONU", 0x2111u, value);
+  check(lve_reg_config_beat_bytes((int)value) == 8, "CONFIG 8-byte beats decoded", 8,
+        (uint64_t)lve_reg_config_beat_bytes((int)value));
+  lve_model_set_role(0);
+}
+
 int main(void) {
   /* FIPS-197 appendix C.1 */
   const uint32_t kat_key[4] = {0x0c0d0e0f, 0x08090a0b, 0x04050607, 0x00010203};
@@ -903,7 +1387,7 @@ int main(void) {
   check(lve_model_command(LVE_OP_READ, 1, first, 0, key_a, 0, &read_word) == LVE_RES_BAD_ARGUMENT,
         "port above CONFIG.ports", LVE_RES_BAD_ARGUMENT, 0);
 
-  /* high-water carry at the end of a maximum frame */
+  /* high-water index past 2^15, with no roll-over to the next frame */
   uint64_t out = 0;
   int flags;
   check(lve_model_command(LVE_OP_KEY_LOAD, 0, 0, 0x000, key_a, 0, &read_word) == LVE_RES_OK,
@@ -911,16 +1395,19 @@ int main(void) {
   mark(0, 0, 5);
   mark(0, 0, 6);
   flags = fragment8(0, 0, first, 262136, 6, 0, &out);
-  check(flags_class(flags) == LVE_CLASS_NONE && (flags & LVE_BEAT_CRYPT), "last block of frame",
+  check(flags_class(flags) == LVE_CLASS_NONE && (flags & LVE_BEAT_CRYPT), "block index 32767",
         LVE_CLASS_NONE, (uint64_t)flags);
   mark(0, 0, 5);
   mark(0, 0, 6);
   flags = fragment8(0, 0, first, 0, 6, 0, &out);
-  check(flags_class(flags) == LVE_CLASS_REUSE, "replay after carry", LVE_CLASS_REUSE,
+  check(flags_class(flags) == LVE_CLASS_REUSE, "replay below index 32768", LVE_CLASS_REUSE,
+        flags_class(flags));
+  flags = fragment8(0, 0, first, 262144, 6, 0, &out);
+  check(flags_class(flags) == LVE_CLASS_NONE, "index 32768 in the same frame", 0,
         flags_class(flags));
   mark(0, 0, 7);
   flags = fragment8(0, 0, first, 0, 7, 0, &out);
-  check(flags_class(flags) == LVE_CLASS_NONE, "next frame after carry", 0, flags_class(flags));
+  check(flags_class(flags) == LVE_CLASS_NONE, "next frame from index 0", 0, flags_class(flags));
 
   /* keystream of that fragment */
   uint32_t counter[4], stream[4];
@@ -1040,6 +1527,12 @@ int main(void) {
 
   ecc_cases();
   onu_cases();
+  wide_beat_cases();
+  long_frame_cases(16, 0);
+  long_frame_cases(8, 1);
+  cleared_mark_cases();
+  field_map_cases();
+  register_cases();
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0 || passed == 0;
