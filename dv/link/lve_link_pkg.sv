@@ -224,6 +224,9 @@ package lve_link_pkg;
     bit                   done;
     int                   bursts;
     int                   idle_bursts;  // frames without a grant
+    int                   tail_fragments;  // DS fragments in the last word of a frame
+    int                   tail_bursts;  // US bursts that end with the frame
+    int                   top_offset;  // highest fragment offset
 
     function new(int dir, virtual lve_stream_if vif, link_line line);
       this.dir = dir;
@@ -285,13 +288,14 @@ package lve_link_pkg;
       int beats = (length + 7) / 8;
       frag.count = count;
       frag.offset = offset;
+      if (offset > top_offset) top_offset = offset;
       frag.user = '0;
       frag.user[15:0] = 16'(port_id);
       frag.user[29:16] = 14'(length);
-      frag.user[47:30] = 18'(offset);
-      frag.user[48] = $urandom_range(1);
-      frag.user[50:49] = 2'($urandom_range(3));
-      frag.user[55:52] = count[3:0];
+      frag.user[48:30] = 19'(offset);
+      frag.user[49] = $urandom_range(1);
+      frag.user[51:50] = 2'($urandom_range(3));
+      frag.user[56:53] = count[3:0];
       for (int beat = 0; beat < beats; beat++) begin
         int left = length - 8 * beat;
         frag.data.push_back({$urandom(), $urandom()});
@@ -304,9 +308,16 @@ package lve_link_pkg;
       while (link_log::cycle < cycle) @(posedge vif.clk);
     endtask
 
+    // Most fragments follow each other closely, and some leave a gap of up to 64 KiB, so that
+    // the frame's far end is reached.
+    function int pick_gap();
+      if ($urandom_range(9) < 7) return 8 * $urandom_range(2);
+      return 8 * $urandom_range(8192);
+    endfunction
+
     // Fragments from offset start while they fit below limit and in the word budget. Returns the
-    // words used, one per beat and one per fragment header.
-    task fill(int start, int limit, int budget, output int used);
+    // words used, one per beat and one per fragment header, and the offset after the last.
+    task fill(int start, int limit, int budget, bit spread, output int used, output int next);
       int offset = start;
       used = 0;
       forever begin
@@ -315,19 +326,27 @@ package lve_link_pkg;
         if (offset + length > limit || used + words > budget) break;
         fragment(pick_pid(), offset, length);
         used += words;
-        offset = ((offset + length + 7) / 8) * 8 + 8 * $urandom_range(2);
+        offset = ((offset + length + 7) / 8) * 8 + (spread ? pick_gap() : 8 * $urandom_range(2));
       end
+      next = offset;
     endtask
 
     task run();
-      int used;
+      int used, next;
       for (int index = 0; index < frames; index++) begin
         wait_until(start_cycle + longint'(index) * frame_cycles + (dir == US ? 40 : 0));
         count = frame_count(index);
         frame_index = index;
         mark({16'h0, count[47:0]});
         if (dir == DS) begin
-          fill(0, frame_length, word_budget, used);
+          int start = $urandom_range(3) == 0 ? 8 * $urandom_range(frame_length / 16) : 0;
+          fill(start, frame_length, word_budget - 2, 1'b1, used, next);
+
+          // the last word of the frame
+          if ($urandom_range(2) == 0 && next <= frame_length - 8) begin
+            fragment(pick_pid(), frame_length - 8, 8);
+            tail_fragments++;
+          end
         end else begin
           int grants = $urandom_range(9) == 0 ? 0 : $urandom_range(3, 1);
           int window = 0;
@@ -335,13 +354,16 @@ package lve_link_pkg;
           for (int grant = 0; grant < grants; grant++) begin
             int share = word_budget / grants;
             int length = 8 * $urandom_range(share, share / 2);
-            int offset = window + 8 * $urandom_range(8);
-            if (offset + length > frame_length) break;
+            int room = (frame_length - window) / (grants - grant) - length;
+            int offset = window + 8 * $urandom_range(room > 0 ? room / 8 : 0);
+            if (grant == grants - 1 && $urandom_range(2) == 0) offset = frame_length - length;
+            if (offset < window || offset + length > frame_length) break;
             line.wait_idle(dir);
             repeat ($urandom_range(120, 20)) @(posedge vif.clk);
-            mark({1'b1, 20'h0, 7'(0), 18'(length), 18'(offset)});
+            mark({1'b1, 18'h0, 7'(0), 19'(length), 19'(offset)});
             bursts++;
-            fill(offset, offset + length, share, used);
+            fill(offset, offset + length, share, 1'b0, used, next);
+            if (offset + length == frame_length) tail_bursts++;
             window = offset + length;
           end
         end
@@ -425,7 +447,7 @@ package lve_link_pkg;
     // MODEL
     function void take_input(int engine, int dir, logic [63:0] data, logic [7:0] keep, bit last,
                              logic [63:0] user, int serial);
-      longint unsigned out_data, out_user;
+      longint unsigned out_data, out_high, out_user;
       int out_keep, out_last, flags, cls;
       bit transmit = engine == dir;
       string where = $sformatf("%s %s input", engine_name(engine), line_name(dir));
@@ -436,8 +458,9 @@ package lve_link_pkg;
       end
       serial = in_serial[engine][dir];
       lve_model_select(engine);
-      flags = lve_model_beat(0, dir, data, int'(keep), int'(last), user, out_data, out_keep,
-                             out_last, out_user);
+      flags = lve_model_beat(0, dir, data, 0, int'(keep), int'(last), user, out_data, out_high,
+                             out_keep, out_last, out_user);
+      link_log::check_value({where, ": model lanes 8 to 15"}, 0, out_high);
       if (flags & BEAT_EMIT)
         expected[engine][dir].push_back('{link_log::cycle, out_data, 8'(out_keep), out_last != 0,
                                           out_user, flags, serial, in_beat[engine][dir]});
@@ -487,7 +510,7 @@ package lve_link_pkg;
       link_frag frag;
       logic [63:0] stream;
       longint unsigned place;
-      int key_index = int'(user[50:49]);
+      int key_index = int'(user[51:50]);
       int key_serial;
       int index;
 
@@ -531,7 +554,8 @@ package lve_link_pkg;
         end
         serial = sent[dir].pop_front();
       end
-      take_input(dir, dir, vif.tdata[0], vif.tkeep[0], vif.tlast[0], vif.tuser[0], serial);
+      take_input(dir, dir, vif.tdata[0][63:0], vif.tkeep[0][7:0], vif.tlast[0], vif.tuser[0],
+                 serial);
     endfunction
 
     function void receive_input(int dir);
@@ -547,7 +571,7 @@ package lve_link_pkg;
       beat = on_line[dir].pop_front();
       link_log::check(vif.tready[0], $sformatf("%s %s input TREADY", engine_name(engine),
                                                line_name(dir)), "1 out of reset", "0");
-      take_input(engine, dir, vif.tdata[0], vif.tkeep[0], vif.tlast[0], vif.tuser[0],
+      take_input(engine, dir, vif.tdata[0][63:0], vif.tkeep[0][7:0], vif.tlast[0], vif.tuser[0],
                  beat.serial);
     endfunction
 
@@ -556,18 +580,19 @@ package lve_link_pkg;
       virtual lve_stream_if vif = tx_out[dir];
       expected_t item;
       if (!(vif.tvalid[0] && vif.tready[0])) return 1'b0;
-      beat = '{vif.tdata[0], vif.tkeep[0], vif.tlast[0], vif.tuser[0], -1, 0};
+      beat = '{vif.tdata[0][63:0], vif.tkeep[0][7:0], vif.tlast[0], vif.tuser[0], -1, 0};
       if (expected[dir][dir].size() == 0) begin
         link_log::fail($sformatf("%s %s output", engine_name(dir), line_name(dir)),
                        "no beat", $sformatf("TUSER 0x%016h", vif.tuser[0]));
         return 1'b1;
       end
       item = expected[dir][dir].pop_front();
-      compare(dir, dir, item, vif.tdata[0], vif.tkeep[0], vif.tlast[0], vif.tuser[0], 1'b0);
+      compare(dir, dir, item, vif.tdata[0][63:0], vif.tkeep[0][7:0], vif.tlast[0], vif.tuser[0],
+              1'b0);
       beat.serial = item.serial;
       beat.beat = item.beat;
-      if (!at_boundary[dir] || vif.tkeep[0] != 0)
-        keystream(dir, item, vif.tdata[0], vif.tkeep[0], vif.tuser[0]);
+      if (!at_boundary[dir] || vif.tkeep[0][7:0] != 0)
+        keystream(dir, item, vif.tdata[0][63:0], vif.tkeep[0][7:0], vif.tuser[0]);
       return 1'b1;
     endfunction
 
@@ -583,19 +608,20 @@ package lve_link_pkg;
         return;
       end
       item = expected[engine][dir].pop_front();
-      compare(engine, dir, item, vif.tdata[0], vif.tkeep[0], vif.tlast[0], vif.tuser[0], 1'b1);
+      compare(engine, dir, item, vif.tdata[0][63:0], vif.tkeep[0][7:0], vif.tlast[0],
+              vif.tuser[0], 1'b1);
       if (item.flags & BEAT_MARK || !frags.exists(item.serial)) return;
       frag = frags[item.serial];
       if (((item.flags >> BEAT_DECISION_SHIFT) & 4'hF) != 0 || item.beat >= frag.data.size()) return;
 
       // end to end: the far end gives back the builder's plaintext
-      if ((vif.tdata[0] & keep_mask(vif.tkeep[0])) !==
-          (frag.data[item.beat] & keep_mask(vif.tkeep[0]))) begin
+      if ((vif.tdata[0][63:0] & keep_mask(vif.tkeep[0][7:0])) !==
+          (frag.data[item.beat] & keep_mask(vif.tkeep[0][7:0]))) begin
         if (!frag.corrupt)
           link_log::fail($sformatf("%s payload at the far end, fragment %0d beat %0d",
                                    line_name(dir), item.serial, item.beat),
-                         $sformatf("0x%016h", frag.data[item.beat] & keep_mask(vif.tkeep[0])),
-                         $sformatf("0x%016h", vif.tdata[0]));
+                         $sformatf("0x%016h", frag.data[item.beat] & keep_mask(vif.tkeep[0][7:0])),
+                         $sformatf("0x%016h", vif.tdata[0][63:0]));
         frag.corrupt = 1'b1;
       end
       if (item.flags & BEAT_FRAGMENT_END && ((item.flags >> BEAT_CLASS_SHIFT) & 4'hF) == 0)
@@ -614,9 +640,9 @@ package lve_link_pkg;
         bit mark = at_boundary[dir] && beat.keep == 0 && beat.last;
         logic [63:0] user = beat.user;
         if (mark) begin
-          if (dir == US && user[63]) user[42:36] = 7'(ONU_AT_OLT);
+          if (dir == US && user[63]) user[44:38] = 7'(ONU_AT_OLT);
         end else begin
-          if (at_boundary[dir]) line_user[dir] = {8'h00, beat.user[55:0]};
+          if (at_boundary[dir]) line_user[dir] = {7'h00, beat.user[56:0]};
           user = line_user[dir];
         end
         at_boundary[dir] = beat.last;
@@ -636,7 +662,7 @@ package lve_link_pkg;
       if (slot_now[dir]) slot_phase[dir] -= SLOT_PERIOD;
       ready = slot_now[dir];
       if (ready && at_boundary[dir] && slot_used[dir])
-        ready = tx_out[dir].tvalid[0] && tx_out[dir].tkeep[0] == 0 && tx_out[dir].tlast[0];
+        ready = tx_out[dir].tvalid[0] && tx_out[dir].tkeep[0][7:0] == 0 && tx_out[dir].tlast[0];
       tx_out[dir].tready[0] <= ready;
     endtask
 
@@ -656,7 +682,7 @@ package lve_link_pkg;
           for (int dir = 0; dir < 2; dir++)
             $display("trace cycle=%0d %s in %b/%b out %b/%b keep %02h last %b took %b slot %b used %b boundary %b rx %b expected %0d line %0d",
                      link_log::cycle, line_name(dir), tx_in[dir].tvalid[0], tx_in[dir].tready[0],
-                     tx_out[dir].tvalid[0], tx_out[dir].tready[0], tx_out[dir].tkeep[0],
+                     tx_out[dir].tvalid[0], tx_out[dir].tready[0], tx_out[dir].tkeep[0][7:0],
                      tx_out[dir].tlast[0], took[dir], slot_now[dir], slot_used[dir],
                      at_boundary[dir], rx_in[dir].tvalid[0], expected[dir][dir].size(),
                      on_line[dir].size());

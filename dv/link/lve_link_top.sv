@@ -6,7 +6,7 @@ module lve_link_top;
 
   localparam int unsigned HALF_PERIOD = 938;  // 533 MHz
   localparam int FRAME_CYCLES = 1400;
-  localparam int FRAME_LENGTH = 8192;
+  localparam int FRAME_LENGTH = 524280;  // the reset value, never written
   localparam int DS_WORDS = 300;  // per frame, of the 410 words the line carries
   localparam int US_WORDS = 200;
 
@@ -38,26 +38,26 @@ module lve_link_top;
     .rst_ni       (rst_n),
     .s_ds_tvalid_i(olt_ds_in.tvalid[0:0]),
     .s_ds_tready_o(olt_ds_in.tready[0:0]),
-    .s_ds_tdata_i (olt_ds_in.tdata[0:0]),
-    .s_ds_tkeep_i (olt_ds_in.tkeep[0:0]),
+    .s_ds_tdata_i (olt_ds_in.tdata[0][63:0]),
+    .s_ds_tkeep_i (olt_ds_in.tkeep[0][7:0]),
     .s_ds_tlast_i (olt_ds_in.tlast[0:0]),
     .s_ds_tuser_i (olt_ds_in.tuser[0:0]),
     .m_ds_tvalid_o(olt_ds_out.tvalid[0:0]),
     .m_ds_tready_i(olt_ds_out.tready[0:0]),
-    .m_ds_tdata_o (olt_ds_out.tdata[0:0]),
-    .m_ds_tkeep_o (olt_ds_out.tkeep[0:0]),
+    .m_ds_tdata_o (olt_ds_out.tdata[0][63:0]),
+    .m_ds_tkeep_o (olt_ds_out.tkeep[0][7:0]),
     .m_ds_tlast_o (olt_ds_out.tlast[0:0]),
     .m_ds_tuser_o (olt_ds_out.tuser[0:0]),
     .s_us_tvalid_i(olt_us_in.tvalid[0:0]),
     .s_us_tready_o(olt_us_in.tready[0:0]),
-    .s_us_tdata_i (olt_us_in.tdata[0:0]),
-    .s_us_tkeep_i (olt_us_in.tkeep[0:0]),
+    .s_us_tdata_i (olt_us_in.tdata[0][63:0]),
+    .s_us_tkeep_i (olt_us_in.tkeep[0][7:0]),
     .s_us_tlast_i (olt_us_in.tlast[0:0]),
     .s_us_tuser_i (olt_us_in.tuser[0:0]),
     .m_us_tvalid_o(olt_us_out.tvalid[0:0]),
     .m_us_tready_i(olt_us_out.tready[0:0]),
-    .m_us_tdata_o (olt_us_out.tdata[0:0]),
-    .m_us_tkeep_o (olt_us_out.tkeep[0:0]),
+    .m_us_tdata_o (olt_us_out.tdata[0][63:0]),
+    .m_us_tkeep_o (olt_us_out.tkeep[0][7:0]),
     .m_us_tlast_o (olt_us_out.tlast[0:0]),
     .m_us_tuser_o (olt_us_out.tuser[0:0]),
     .psel_i       (olt_apb.psel),
@@ -79,26 +79,26 @@ module lve_link_top;
     .rst_ni       (rst_n),
     .s_ds_tvalid_i(onu_ds_in.tvalid[0:0]),
     .s_ds_tready_o(onu_ds_in.tready[0:0]),
-    .s_ds_tdata_i (onu_ds_in.tdata[0:0]),
-    .s_ds_tkeep_i (onu_ds_in.tkeep[0:0]),
+    .s_ds_tdata_i (onu_ds_in.tdata[0][63:0]),
+    .s_ds_tkeep_i (onu_ds_in.tkeep[0][7:0]),
     .s_ds_tlast_i (onu_ds_in.tlast[0:0]),
     .s_ds_tuser_i (onu_ds_in.tuser[0:0]),
     .m_ds_tvalid_o(onu_ds_out.tvalid[0:0]),
     .m_ds_tready_i(onu_ds_out.tready[0:0]),
-    .m_ds_tdata_o (onu_ds_out.tdata[0:0]),
-    .m_ds_tkeep_o (onu_ds_out.tkeep[0:0]),
+    .m_ds_tdata_o (onu_ds_out.tdata[0][63:0]),
+    .m_ds_tkeep_o (onu_ds_out.tkeep[0][7:0]),
     .m_ds_tlast_o (onu_ds_out.tlast[0:0]),
     .m_ds_tuser_o (onu_ds_out.tuser[0:0]),
     .s_us_tvalid_i(onu_us_in.tvalid[0:0]),
     .s_us_tready_o(onu_us_in.tready[0:0]),
-    .s_us_tdata_i (onu_us_in.tdata[0:0]),
-    .s_us_tkeep_i (onu_us_in.tkeep[0:0]),
+    .s_us_tdata_i (onu_us_in.tdata[0][63:0]),
+    .s_us_tkeep_i (onu_us_in.tkeep[0][7:0]),
     .s_us_tlast_i (onu_us_in.tlast[0:0]),
     .s_us_tuser_i (onu_us_in.tuser[0:0]),
     .m_us_tvalid_o(onu_us_out.tvalid[0:0]),
     .m_us_tready_i(onu_us_out.tready[0:0]),
-    .m_us_tdata_o (onu_us_out.tdata[0:0]),
-    .m_us_tkeep_o (onu_us_out.tkeep[0:0]),
+    .m_us_tdata_o (onu_us_out.tdata[0][63:0]),
+    .m_us_tkeep_o (onu_us_out.tkeep[0][7:0]),
     .m_us_tlast_o (onu_us_out.tlast[0:0]),
     .m_us_tuser_o (onu_us_out.tuser[0:0]),
     .psel_i       (onu_apb.psel),
@@ -181,8 +181,11 @@ module lve_link_top;
   endtask
 
   task automatic configure(link_engine engine);
-    engine.apb.write(reg_addr("FRAME_LEN_DS"), FRAME_LENGTH);
-    engine.apb.write(reg_addr("FRAME_LEN_US"), FRAME_LENGTH);
+    int value;
+    engine.apb.read(reg_addr("FRAME_LEN_DS"), value);
+    link_log::check_value({engine_name(engine.index), " FRAME_LEN_DS reset"}, FRAME_LENGTH, value);
+    engine.apb.read(reg_addr("FRAME_LEN_US"), value);
+    link_log::check_value({engine_name(engine.index), " FRAME_LEN_US reset"}, FRAME_LENGTH, value);
     engine.apb.write(reg_addr("GRACE"), 1);
     engine.apb.write(reg_addr("RX_POLICY"), lve_reg("RX_POLICY_MASK"));
   endtask
@@ -300,6 +303,12 @@ module lve_link_top;
                       $sformatf("broadcast key %0d on DS", key), "blocks", "none");
     end
     link_log::check(line.blocks_checked > 0, "keystream blocks checked", "some", "none");
+    link_log::check(ds_source.tail_fragments > 0, "DS fragments in the last word of a frame",
+                    "some", "none");
+    link_log::check(us_source.tail_bursts > 0, "US bursts to the end of a frame", "some", "none");
+    link_log::check(ds_source.top_offset >= 1 << 18 && us_source.top_offset >= 1 << 18,
+                    "offsets from 2^18 up on both directions", "some",
+                    $sformatf("DS %0d, US %0d", ds_source.top_offset, us_source.top_offset));
     link_log::note($sformatf("keystream check: %0d blocks, %0d repeats", line.blocks_checked,
                              line.keystream_repeats));
     link_log::note($sformatf("US: %0d bursts, %0d frames without a grant", us_source.bursts,
