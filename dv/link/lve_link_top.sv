@@ -313,6 +313,9 @@ module lve_link_top;
                              line.keystream_repeats));
     link_log::note($sformatf("US: %0d bursts, %0d frames without a grant", us_source.bursts,
                              us_source.idle_bursts));
+    link_log::note($sformatf("frame ends: %0d DS fragments at 524,272, %0d US bursts; highest offsets DS %0d, US %0d",
+                             ds_source.tail_fragments, us_source.tail_bursts,
+                             ds_source.top_offset, us_source.top_offset));
   endtask
 
   initial begin
