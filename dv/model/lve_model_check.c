@@ -1316,6 +1316,14 @@ static void register_cases(void) {
         MAX_FRAME, value);
   check(!lve_model_read(LVE_CMD_STATUS, &value), "CMD_STATUS not predicted", 0, 1);
 
+  /* the register header against the same values */
+  check(LVE_VERSION_VALUE == 0x00010300u, "header VERSION", 0x00010300u, LVE_VERSION_VALUE);
+  check(LVE_FRAME_LEN_RESET == MAX_FRAME && LVE_FRAME_LEN_MAX == MAX_FRAME &&
+            LVE_FRAME_LEN_MIN == 8u && LVE_FRAME_LEN_MASK == 0x7FFFFu,
+        "header frame length", MAX_FRAME, LVE_FRAME_LEN_RESET);
+  check(LVE_CONFIG_BEAT_BYTES_MASK == 0x7C00u && LVE_CONFIG_BEAT_BYTES_SHIFT == 10u,
+        "header CONFIG beat width", 0x7C00u, LVE_CONFIG_BEAT_BYTES_MASK);
+
   lve_model_init(4);
   lve_model_set_beat_bytes(16);
   check(lve_model_read(LVE_CONFIG, &value) && value == 0x4054u, "CONFIG 25G", 0x4054u, value);

@@ -7,9 +7,6 @@
 extern "C" {
 #endif
 
-#define CONFIG_BEAT_BYTES_SHIFT 10u
-#define CONFIG_BEAT_BYTES_MASK  0x00007C00u
-
 typedef struct {
   const char *name;
   uint32_t value;
@@ -22,12 +19,14 @@ static const symbol_t symbols[] = {
     {"VERSION_VALUE", LVE_VERSION_VALUE},
     {"CONFIG", LVE_CONFIG},
     {"CONFIG_ROLE_ONU", LVE_CONFIG_ROLE_ONU},
-    {"CONFIG_BEAT_BYTES_SHIFT", CONFIG_BEAT_BYTES_SHIFT},
-    {"CONFIG_BEAT_BYTES_MASK", CONFIG_BEAT_BYTES_MASK},
+    {"CONFIG_BEAT_BYTES_SHIFT", LVE_CONFIG_BEAT_BYTES_SHIFT},
+    {"CONFIG_BEAT_BYTES_MASK", LVE_CONFIG_BEAT_BYTES_MASK},
     {"STATUS", LVE_STATUS},
     {"FRAME_LEN_DS", LVE_FRAME_LEN_DS},
     {"FRAME_LEN_US", LVE_FRAME_LEN_US},
     {"FRAME_LEN_RESET", LVE_FRAME_LEN_RESET},
+    {"FRAME_LEN_MIN", LVE_FRAME_LEN_MIN},
+    {"FRAME_LEN_MAX", LVE_FRAME_LEN_MAX},
     {"GRACE", LVE_GRACE},
     {"GRACE_RESET", LVE_GRACE_RESET},
     {"RX_POLICY", LVE_RX_POLICY},
@@ -199,7 +198,7 @@ int lve_reg_config_pipelines(int word) {
   return (int)(((uint32_t)word & LVE_CONFIG_PIPELINES_MASK) >> LVE_CONFIG_PIPELINES_SHIFT);
 }
 int lve_reg_config_beat_bytes(int word) {
-  return (int)(((uint32_t)word & CONFIG_BEAT_BYTES_MASK) >> CONFIG_BEAT_BYTES_SHIFT);
+  return (int)(((uint32_t)word & LVE_CONFIG_BEAT_BYTES_MASK) >> LVE_CONFIG_BEAT_BYTES_SHIFT);
 }
 int lve_reg_config_role(int word) { return ((uint32_t)word & LVE_CONFIG_ROLE_ONU) != 0; }
 int lve_reg_cmd_busy(int word) { return ((uint32_t)word & LVE_CMD_STATUS_BUSY) != 0; }
