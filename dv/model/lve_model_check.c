@@ -1224,6 +1224,16 @@ static void cleared_mark_cases(void) {
   expected_payload(other, 0, 0, 8, plain, 16, cipher);
   send(0, 16, desc(PID_WIDE, 16, 8, 0), plain, 16, -1, -1, 0, &probe);
   check(encrypted(&probe, cipher, 16), "index 1 at the mark (0, 1)", cipher[0], probe.data[0]);
+
+  /* Only a frame length above the range (here 524,287) lets a fragment reach index 2^16, and
+     the model flags that as its own violation. */
+  int violations_before = lve_model_violations();
+  lve_model_write(LVE_FRAME_LEN_DS, 524287);
+  mark(0, 0, 1);
+  send(0, 16, desc(PID_WIDE, 7, 524280, 1), plain, 7, -1, -1, 0, &probe);
+  check(lve_model_violations() == violations_before + 1, "next index 2^16 flagged",
+        (uint64_t)violations_before + 1, (uint64_t)lve_model_violations());
+  lve_model_write(LVE_FRAME_LEN_DS, (int)MAX_FRAME);
 }
 
 /* Fields of the new TUSER map, each moved by at least one bit */
