@@ -331,16 +331,19 @@ package lve_link_pkg;
       next = offset;
     endtask
 
+    // Half the frames are packed from their start, as both directions' blocks must meet under
+    // one key for the keystream check to see a shared counter block.
     task run();
       int used, next;
       for (int index = 0; index < frames; index++) begin
+        bit spread = $urandom_range(1);
         wait_until(start_cycle + longint'(index) * frame_cycles + (dir == US ? 40 : 0));
         count = frame_count(index);
         frame_index = index;
         mark({16'h0, count[47:0]});
         if (dir == DS) begin
-          int start = $urandom_range(3) == 0 ? 8 * $urandom_range(frame_length / 16) : 0;
-          fill(start, frame_length, word_budget - 2, 1'b1, used, next);
+          int start = spread && $urandom_range(1) ? 8 * $urandom_range(frame_length / 16) : 0;
+          fill(start, frame_length, word_budget - 2, spread, used, next);
 
           // the last word of the frame
           if ($urandom_range(2) == 0 && next <= frame_length - 8) begin
@@ -355,8 +358,9 @@ package lve_link_pkg;
             int share = word_budget / grants;
             int length = 8 * $urandom_range(share, share / 2);
             int room = (frame_length - window) / (grants - grant) - length;
-            int offset = window + 8 * $urandom_range(room > 0 ? room / 8 : 0);
-            if (grant == grants - 1 && $urandom_range(2) == 0) offset = frame_length - length;
+            int offset = window + 8 * $urandom_range(spread ? (room > 0 ? room / 8 : 0) : 8);
+            if (spread && grant == grants - 1 && $urandom_range(2) == 0)
+              offset = frame_length - length;
             if (offset < window || offset + length > frame_length) break;
             line.wait_idle(dir);
             repeat ($urandom_range(120, 20)) @(posedge vif.clk);
