@@ -73,7 +73,7 @@ static const uint8_t h3_table[WAYS][16] = {
 #define CONFIG_PIPELINES_SHIFT 4
 #define CONFIG_ROLE_SHIFT 8
 #define CONFIG_BEAT_SHIFT 10
-#define FRAME_LEN_MASK    0x7FFFFu
+#define FRAME_LEN_MASK    0x7FFF8u  /* bits 2:0 read 0 */
 #define FRAME_LEN_RESET   524280u
 
 typedef struct {

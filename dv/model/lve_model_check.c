@@ -1225,15 +1225,14 @@ static void cleared_mark_cases(void) {
   send(0, 16, desc(PID_WIDE, 16, 8, 0), plain, 16, -1, -1, 0, &probe);
   check(encrypted(&probe, cipher, 16), "index 1 at the mark (0, 1)", cipher[0], probe.data[0]);
 
-  /* Only a frame length above the range (here 524,287) lets a fragment reach index 2^16, and
-     the model flags that as its own violation. */
+  /* A write of 524,287 keeps 524,280, so no fragment reaches index 2^16. */
   int violations_before = lve_model_violations();
   lve_model_write(LVE_FRAME_LEN_DS, 524287);
   mark(0, 0, 1);
   send(0, 16, desc(PID_WIDE, 7, 524280, 1), plain, 7, -1, -1, 0, &probe);
-  check(lve_model_violations() == violations_before + 1, "next index 2^16 flagged",
-        (uint64_t)violations_before + 1, (uint64_t)lve_model_violations());
-  lve_model_write(LVE_FRAME_LEN_DS, (int)MAX_FRAME);
+  check(flags_class(probe.flags) == LVE_CLASS_DESCRIPTOR &&
+            lve_model_violations() == violations_before,
+        "7 bytes at 524,280 overrun", LVE_CLASS_DESCRIPTOR, flags_class(probe.flags));
 }
 
 /* Fields of the new TUSER map, each moved by at least one bit */
@@ -1317,8 +1316,11 @@ static void register_cases(void) {
   check(lve_model_read(LVE_ID, &value) && value == 0x4C564530u, "ID", 0x4C564530u, value);
   check(lve_model_read(LVE_CONFIG, &value) && value == 0x2048u, "CONFIG default", 0x2048u, value);
   lve_model_write(LVE_FRAME_LEN_DS, (int)0xFFFFFFFFu);
-  check(lve_model_read(LVE_FRAME_LEN_DS, &value) && value == 0x7FFFFu, "FRAME_LEN 19 bits",
-        0x7FFFFu, value);
+  check(lve_model_read(LVE_FRAME_LEN_DS, &value) && value == 0x7FFF8u, "FRAME_LEN bits 18:3",
+        0x7FFF8u, value);
+  lve_model_write(LVE_FRAME_LEN_DS, 1031);
+  check(lve_model_read(LVE_FRAME_LEN_DS, &value) && value == 1024u, "FRAME_LEN bits 2:0 ignored",
+        1024u, value);
   lve_model_write(LVE_FRAME_LEN_DS, 8);
   check(lve_model_read(LVE_FRAME_LEN_DS, &value) && value == 8u, "FRAME_LEN 8", 8u, value);
   lve_model_reset();
@@ -1329,7 +1331,7 @@ static void register_cases(void) {
   /* the register header against the same values */
   check(LVE_VERSION_VALUE == 0x00010300u, "header VERSION", 0x00010300u, LVE_VERSION_VALUE);
   check(LVE_FRAME_LEN_RESET == MAX_FRAME && LVE_FRAME_LEN_MAX == MAX_FRAME &&
-            LVE_FRAME_LEN_MIN == 8u && LVE_FRAME_LEN_MASK == 0x7FFFFu,
+            LVE_FRAME_LEN_MIN == 8u && LVE_FRAME_LEN_MASK == 0x7FFF8u,
         "header frame length", MAX_FRAME, LVE_FRAME_LEN_RESET);
   check(LVE_CONFIG_BEAT_BYTES_MASK == 0x7C00u && LVE_CONFIG_BEAT_BYTES_SHIFT == 10u,
         "header CONFIG beat width", 0x7C00u, LVE_CONFIG_BEAT_BYTES_MASK);
