@@ -8,6 +8,7 @@
 #include "lve_regs.h"
 
 #define MAX_PORTS      8
+#define MAX_BEAT_BYTES 16
 #define WAYS           4
 #define ROWS           256
 #define ONU_ROWS       16
@@ -17,7 +18,7 @@
 #define CONTEXTS       (ONUS + 1)
 #define BCAST_CONTEXT  ONUS
 #define FCNT_MASK      0xFFFFFFFFFFFFull
-#define HW_INDEX_LIMIT 32768u
+#define HW_INDEX_LIMIT 65536u
 #define INSTANCES      2
 
 /* KEY STORE PROTECTION */
@@ -51,17 +52,29 @@ static const uint8_t h3_table[WAYS][16] = {
 /* DESCRIPTOR AND MARK FIELDS */
 #define DESC_PORT_ID(u)   ((uint32_t)((u) & 0xFFFF))
 #define DESC_LENGTH(u)    ((uint32_t)(((u) >> 16) & 0x3FFF))
-#define DESC_OFFSET(u)    ((uint32_t)(((u) >> 30) & 0x3FFFF))
-#define DESC_KEY_INDEX(u) ((int)(((u) >> 49) & 0x3))
-#define DESC_HDR_ERR(u)   ((int)(((u) >> 51) & 0x1))
-#define DESC_FCNT_LOW(u)  ((int)(((u) >> 52) & 0xF))
-#define DESC_HEAD_MASK    0x00FFFFFFFFFFFFFFull
-#define DESC_KEY_CLEAR    (~(0x3ull << 49))
+#define DESC_OFFSET(u)    ((uint32_t)(((u) >> 30) & 0x7FFFF))
+#define DESC_KEY_SHIFT    50
+#define DESC_KEY_INDEX(u) ((int)(((u) >> DESC_KEY_SHIFT) & 0x3))
+#define DESC_HDR_ERR(u)   ((int)(((u) >> 52) & 0x1))
+#define DESC_FCNT_LOW(u)  ((int)(((u) >> 53) & 0xF))
+#define DESC_HEAD_MASK    0x01FFFFFFFFFFFFFFull
+#define DESC_KEY_CLEAR    (~(0x3ull << DESC_KEY_SHIFT))
+#define DESC_CLASS_SHIFT  57
+#define DESC_ERR          (1ull << 61)
 #define MARK_IS_BURST(u)  ((int)(((u) >> 63) & 0x1))
 #define MARK_FCNT(u)      ((u) & FCNT_MASK)
-#define BURST_OFFSET(u)   ((uint32_t)((u) & 0x3FFFF))
-#define BURST_LENGTH(u)   ((uint32_t)(((u) >> 18) & 0x3FFFF))
-#define BURST_ONU(u)      ((int)(((u) >> 36) & 0x7F))
+#define BURST_OFFSET(u)   ((uint32_t)((u) & 0x7FFFF))
+#define BURST_LENGTH(u)   ((uint32_t)(((u) >> 19) & 0x7FFFF))
+#define BURST_ONU(u)      ((int)(((u) >> 38) & 0x7F))
+
+/* REGISTERS */
+#define ID_VALUE          0x4C564530u
+#define VERSION_VALUE     0x00010300u
+#define CONFIG_PIPELINES_SHIFT 4
+#define CONFIG_ROLE_SHIFT 8
+#define CONFIG_BEAT_SHIFT 10
+#define FRAME_LEN_MASK    0x7FFF8u  /* bits 2:0 read 0 */
+#define FRAME_LEN_RESET   524280u
 
 typedef struct {
   int valid;
@@ -71,8 +84,8 @@ typedef struct {
   int encrypt;
 } entry_t;
 
+/* A cleared mark is (0, 0), which admits every use. */
 typedef struct {
-  int valid;
   uint64_t frame;
   uint32_t index;
 } mark_t;
@@ -169,6 +182,8 @@ static port_t *ports_state;
 static int num_ports = 1;
 static int ports_built = 1;
 static int role;
+static int beat_bytes = 8;
+static int pipelines;
 static int engine_ready;
 static uint32_t reg_frame_len[2];
 static uint32_t reg_grace;
@@ -194,6 +209,8 @@ typedef struct {
   int num_ports;
   int ports_built;
   int role;
+  int beat_bytes;
+  int pipelines;
   int engine_ready;
   uint32_t reg_frame_len[2];
   uint32_t reg_grace;
@@ -623,10 +640,22 @@ void lve_model_init(int ports) {
   lve_model_reset();
 }
 
-/* The role is a property of the build, so a reset keeps it. */
+/* The role and the beat width are properties of the build, so a reset keeps them. */
 void lve_model_set_role(int build_role) {
   role = build_role != 0;
   num_ports = role ? 1 : ports_built;
+}
+
+void lve_model_set_beat_bytes(int bytes) { beat_bytes = bytes == 16 ? 16 : 8; }
+
+void lve_model_set_pipelines(int count) { pipelines = count < 0 ? 0 : count; }
+
+/* Pipelines of the shipped builds, unless set */
+static int build_pipelines(void) {
+  if (pipelines) return pipelines;
+  if (role) return 1;
+  if (beat_bytes == 16) return 5;
+  return ports_built == 8 ? 4 : ports_built;
 }
 
 static void save_instance(instance_t *saved) {
@@ -634,6 +663,8 @@ static void save_instance(instance_t *saved) {
   saved->num_ports = num_ports;
   saved->ports_built = ports_built;
   saved->role = role;
+  saved->beat_bytes = beat_bytes;
+  saved->pipelines = pipelines;
   saved->engine_ready = engine_ready;
   memcpy(saved->reg_frame_len, reg_frame_len, sizeof(reg_frame_len));
   saved->reg_grace = reg_grace;
@@ -659,6 +690,8 @@ static void load_instance(const instance_t *saved) {
   num_ports = saved->num_ports;
   ports_built = saved->ports_built;
   role = saved->role;
+  beat_bytes = saved->beat_bytes;
+  pipelines = saved->pipelines;
   engine_ready = saved->engine_ready;
   memcpy(reg_frame_len, saved->reg_frame_len, sizeof(reg_frame_len));
   reg_grace = saved->reg_grace;
@@ -689,6 +722,8 @@ void lve_model_select(int instance) {
     ports_state = NULL;
     num_ports = ports_built = 1;
     role = 0;
+    beat_bytes = 8;
+    pipelines = 0;
     retired = NULL;
     retired_count = retired_size = 0;
     used_blocks = NULL;
@@ -705,7 +740,7 @@ void lve_model_select(int instance) {
 void lve_model_reset(void) {
   if (ports_state == NULL) ports_state = (port_t *)calloc(MAX_PORTS, sizeof(port_t));
   memset(ports_state, 0, MAX_PORTS * sizeof(port_t));
-  reg_frame_len[0] = reg_frame_len[1] = LVE_FRAME_LEN_RESET;
+  reg_frame_len[0] = reg_frame_len[1] = FRAME_LEN_RESET;
   reg_grace = LVE_GRACE_RESET;
   reg_policy = 0;
   engine_ready = 0;
@@ -715,7 +750,7 @@ void lve_model_reset(void) {
   irq_may = 0;
   alternative = -1;
   for (int port = 0; port < MAX_PORTS; port++)
-    for (int dir = 0; dir < 2; dir++) ports_state[port].pd[dir].frame_len = LVE_FRAME_LEN_RESET;
+    for (int dir = 0; dir < 2; dir++) ports_state[port].pd[dir].frame_len = FRAME_LEN_RESET;
 }
 
 void lve_model_set_ready(int ready) { engine_ready = ready != 0; }
@@ -723,14 +758,30 @@ void lve_model_set_ready(int ready) { engine_ready = ready != 0; }
 void lve_model_write(int address, int data) {
   uint32_t value = (uint32_t)data;
   switch ((uint32_t)address) {
-    case LVE_FRAME_LEN_DS: reg_frame_len[0] = value & LVE_FRAME_LEN_MASK; break;
-    case LVE_FRAME_LEN_US: reg_frame_len[1] = value & LVE_FRAME_LEN_MASK; break;
+    case LVE_FRAME_LEN_DS: reg_frame_len[0] = value & FRAME_LEN_MASK; break;
+    case LVE_FRAME_LEN_US: reg_frame_len[1] = value & FRAME_LEN_MASK; break;
     case LVE_GRACE: reg_grace = value & LVE_GRACE_MASK; break;
     case LVE_RX_POLICY: reg_policy = value & LVE_RX_POLICY_MASK; break;
     case LVE_IRQ_STATUS: irq_clear(value); break;
     case LVE_ECC_CTRL: reg_ecc_ctrl = value & ECC_CTRL_MASK; break;
     case LVE_ECC_INJECT: reg_ecc_inject = value & ECC_INJECT_MASK; break;
     default: break;
+  }
+}
+
+int lve_model_read(int address, uint32_t *value) {
+  switch ((uint32_t)address) {
+    case LVE_ID: *value = ID_VALUE; return 1;
+    case LVE_VERSION: *value = VERSION_VALUE; return 1;
+    case LVE_CONFIG:
+      *value = (uint32_t)ports_built | ((uint32_t)build_pipelines() << CONFIG_PIPELINES_SHIFT) |
+               ((uint32_t)role << CONFIG_ROLE_SHIFT) | ((uint32_t)beat_bytes << CONFIG_BEAT_SHIFT);
+      return 1;
+    case LVE_FRAME_LEN_DS: *value = reg_frame_len[0]; return 1;
+    case LVE_FRAME_LEN_US: *value = reg_frame_len[1]; return 1;
+    case LVE_GRACE: *value = reg_grace; return 1;
+    case LVE_RX_POLICY: *value = reg_policy; return 1;
+    default: *value = 0; return 0;
   }
 }
 
@@ -894,8 +945,7 @@ int lve_model_command(int opcode, int port_index, int port_id, int entry_word, c
       words_to_bytes(key, target->key);
       target->valid = 1;
       target->fresh = 1;
-      target->high_water[0].valid = 0;
-      target->high_water[1].valid = 0;
+      memset(target->high_water, 0, sizeof(target->high_water));
       enter_row(port, target, slot_row(context, slot));
       return LVE_RES_OK;
     }
@@ -1090,19 +1140,20 @@ static void decide(port_t *port, int dir, uint64_t user) {
       mark_t *mark = &key_slot->high_water[dir];
       uint32_t blocks = (length + 15) / 16;
       uint32_t index = offset / 8;
-      if (mark->valid && (f < mark->frame || (f == mark->frame && index < mark->index))) {
+      if (f < mark->frame || (f == mark->frame && index < mark->index)) {
         cls = LVE_CLASS_REUSE;
         fragment_read(port, key_slot, slot_row(context, slot), 0);
       } else {
         fragment_read(port, key_slot, slot_row(context, slot), 1);
-        mark->valid = 1;
+        /* A fragment inside its frame keeps the next index below 2^16, so the mark has no
+           roll-over. */
         if (index + blocks >= HW_INDEX_LIMIT) {
-          mark->frame = (f + 1) & FCNT_MASK;
-          mark->index = 0;
-        } else {
-          mark->frame = f;
-          mark->index = index + blocks;
+          fprintf(stderr, "model: high-water index %u out of range, port %d dir %d frame %llu\n",
+                  index + blocks, (int)(port - ports_state), dir, (unsigned long long)f);
+          violations++;
         }
+        mark->frame = f;
+        mark->index = index + blocks;
         pd->action = ACT_CRYPT;
         key_index = slot + 1;
         memcpy(pd->key, key_slot->key, 16);
@@ -1128,7 +1179,7 @@ static void decide(port_t *port, int dir, uint64_t user) {
   pd->cls = cls;
   pd->decision_cls = cls;
   if (cls == LVE_CLASS_NONE) {
-    pd->desc = (pd->desc & DESC_KEY_CLEAR) | ((uint64_t)key_index << 49);
+    pd->desc = (pd->desc & DESC_KEY_CLEAR) | ((uint64_t)key_index << DESC_KEY_SHIFT);
   } else if (dir == tx_dir() || (reg_policy & LVE_RX_POLICY_DROP(cls))) {
     pd->action = ACT_DROP;
   } else {
@@ -1137,20 +1188,33 @@ static void decide(port_t *port, int dir, uint64_t user) {
 }
 
 /* BEATS */
-static int popcount8(int keep) { return __builtin_popcount((unsigned)keep & 0xFF); }
+static int full_keep(void) { return (1 << beat_bytes) - 1; }
 
-static uint64_t keep_mask(int keep) {
-  uint64_t mask = 0;
-  for (int lane = 0; lane < 8; lane++)
-    if ((keep >> lane) & 1) mask |= 0xFFull << (8 * lane);
-  return mask;
+static int popcount_keep(int keep) { return __builtin_popcount((unsigned)keep & 0xFFFF); }
+
+static void unpack_lanes(uint64_t data_lo, uint64_t data_hi, uint8_t *lanes) {
+  for (int lane = 0; lane < 8; lane++) {
+    lanes[lane] = (uint8_t)(data_lo >> (8 * lane));
+    lanes[8 + lane] = (uint8_t)(data_hi >> (8 * lane));
+  }
 }
 
-static uint64_t transform(pd_t *pd, int dir, uint64_t data) {
-  int block = pd->beat / 2;
-  uint64_t stream = 0;
+static void pack_lanes(const uint8_t *lanes, int keep, uint64_t *data_lo, uint64_t *data_hi) {
+  *data_lo = 0;
+  *data_hi = 0;
+  for (int lane = 0; lane < 8; lane++) {
+    if ((keep >> lane) & 1) *data_lo |= (uint64_t)lanes[lane] << (8 * lane);
+    if ((keep >> (8 + lane)) & 1) *data_hi |= (uint64_t)lanes[8 + lane] << (8 * lane);
+  }
+}
 
-  if (pd->action != ACT_CRYPT) return data;
+/* Beat b of a fragment takes keystream bytes from block b / 2 on 8-byte beats and from block b
+   on 16-byte beats, so both widths give the same ciphertext. */
+static void transform(pd_t *pd, int dir, uint8_t *lanes) {
+  int block = beat_bytes == 16 ? pd->beat : pd->beat / 2;
+  int first = beat_bytes == 16 ? 0 : 8 * (pd->beat % 2);
+
+  if (pd->action != ACT_CRYPT) return;
   if (block != pd->ks_block) {
     uint8_t counter[16];
     counter_block_bytes(dir, pd->fcnt, pd->index0 + (uint32_t)block, counter);
@@ -1160,9 +1224,7 @@ static uint64_t transform(pd_t *pd, int dir, uint64_t data) {
     }
     pd->ks_block = block;
   }
-  for (int lane = 0; lane < 8; lane++)
-    stream |= (uint64_t)pd->keystream[8 * (pd->beat % 2) + lane] << (8 * lane);
-  return data ^ stream;
+  for (int lane = 0; lane < beat_bytes; lane++) lanes[lane] ^= pd->keystream[first + lane];
 }
 
 static void finish(pd_t *pd) {
@@ -1176,15 +1238,18 @@ static void finish(pd_t *pd) {
   pd->in_packet = 0;
 }
 
-int lve_model_beat(int port_index, int dir, uint64_t data, int keep, int last, uint64_t user,
-                   uint64_t *out_data, int *out_keep, int *out_last, uint64_t *out_user) {
+int lve_model_beat(int port_index, int dir, uint64_t data_lo, uint64_t data_hi, int keep,
+                   int last, uint64_t user, uint64_t *out_lo, uint64_t *out_hi, int *out_keep,
+                   int *out_last, uint64_t *out_user) {
   port_t *port = &ports_state[port_index];
   pd_t *pd = &port->pd[dir];
+  uint8_t lanes[MAX_BEAT_BYTES];
   int flags = 0;
   int end_fragment = 0;
 
-  keep &= 0xFF;
-  *out_data = 0;
+  keep &= full_keep();
+  *out_lo = 0;
+  *out_hi = 0;
   *out_keep = 0;
   *out_last = 0;
   *out_user = 0;
@@ -1208,8 +1273,9 @@ int lve_model_beat(int port_index, int dir, uint64_t data, int keep, int last, u
     pd->sent = 0;
     pd->dropped = 0;
     pd->intake_bytes = 0;
-    pd->beats = (int)((length + 7) / 8);
-    pd->last_keep = length ? (int)((1u << (length - 8 * (pd->beats - 1))) - 1) : 0;
+    pd->beats = (int)((length + (uint32_t)beat_bytes - 1) / (uint32_t)beat_bytes);
+    pd->last_keep =
+        length ? (int)((1u << (length - (uint32_t)beat_bytes * (uint32_t)(pd->beats - 1))) - 1) : 0;
     decide(port, dir, user);
     flags |= LVE_BEAT_START;
   }
@@ -1221,12 +1287,12 @@ int lve_model_beat(int port_index, int dir, uint64_t data, int keep, int last, u
        take no delay-line entry and their bytes are counted as length whatever the class. */
     if (pd->skipping) {
       flags |= LVE_BEAT_INTAKE;
-      pd->intake_bytes += (uint64_t)popcount8(keep);
+      pd->intake_bytes += (uint64_t)popcount_keep(keep);
     } else {
-      pd->dropped += (uint64_t)popcount8(keep);
+      pd->dropped += (uint64_t)popcount_keep(keep);
       if (pd->length_rule && !last) {
         int final_beat = pd->beat == pd->beats - 1;
-        pd->skipping = final_beat || keep != 0xFF;
+        pd->skipping = final_beat || keep != full_keep();
       }
     }
     if (pd->action == ACT_DROP) flags |= LVE_BEAT_DROPPED;
@@ -1239,14 +1305,16 @@ int lve_model_beat(int port_index, int dir, uint64_t data, int keep, int last, u
     return flags;
   }
 
-  *out_data = transform(pd, dir, data) & keep_mask(keep);
+  unpack_lanes(data_lo, data_hi, lanes);
+  transform(pd, dir, lanes);
+  pack_lanes(lanes, keep, out_lo, out_hi);
   *out_keep = keep;
   *out_user = pd->desc;
 
   if (pd->length_rule) {
     int final_beat = pd->beat == pd->beats - 1;
     int fault = 0;
-    if (!final_beat && (last || keep != 0xFF)) fault = 1;
+    if (!final_beat && (last || keep != full_keep())) fault = 1;
     if (final_beat && (!last || keep != pd->last_keep)) fault = 1;
     if (fault) {
       /* an earlier check already named the class of a flagged fragment */
@@ -1259,12 +1327,12 @@ int lve_model_beat(int port_index, int dir, uint64_t data, int keep, int last, u
     end_fragment = last;
   }
 
-  pd->sent += (uint64_t)popcount8(keep);
+  pd->sent += (uint64_t)popcount_keep(keep);
   if (end_fragment) {
     *out_last = 1;
     flags |= LVE_BEAT_FRAGMENT_END | ((pd->cls & 0xF) << LVE_BEAT_CLASS_SHIFT);
     if (pd->cls != LVE_CLASS_NONE)
-      *out_user |= (1ull << 60) | ((uint64_t)(pd->cls & 0xF) << 56);
+      *out_user |= DESC_ERR | ((uint64_t)(pd->cls & 0xF) << DESC_CLASS_SHIFT);
   }
   flags |= LVE_BEAT_EMIT;
   pd->beat++;
