@@ -622,6 +622,159 @@ registers, and two ``fakeregfile_64x64`` macros (the transmit delay line),
 and meets the 1.876 ns clock with 38 ps to spare by the synthesis tool's
 estimate of the layout. Its latest path lies inside an AES round.
 
+25G build
+---------
+
+The 25G build is ``lve_top`` with ``LVE_CFG_25G`` (wrapper ``lve_top_25g``):
+an OLT of four ports on 16-byte beats and five pipelines. It is the same RTL
+as the 10G builds. Inside the engine every beat type is 128 bits wide, and a
+10G build uses the low half. Each unit takes its lanes from
+``CFG.beat_bytes`` and stores only those, so the 10G builds keep the widths
+and macros they had.
+
+======================  ===================================  ===================================
+unit                    8-byte beats                         16-byte beats
+======================  ===================================  ===================================
+intake                  a tick on every even beat            a tick on every beat
+combine                 half a block a beat, the odd beat    a whole block a beat, byte ``j`` on
+                        takes the low half from a register   lane ``j``
+CB generator            decisions of 16                      receive decisions of 24
+scheduler               queues of 2                          queues of 3
+======================  ===================================  ===================================
+
+The intake counts its beat position in 8-byte words, and a 16-byte beat
+steps it by two. A beat then never sits on an odd word, so every beat ticks,
+takes a ring credit and needs backlog room, and the 8-byte lines stay as
+they were.
+
+Storage
+~~~~~~~
+
+==================  ===================  ==================  ===========================
+storage             transmit             receive             where
+==================  ===================  ==================  ===========================
+delay FIFO          64 x 155 bits        24 x 155 bits       3 macros; flops
+keystream ring      64 x 128 bits        24 x 128 bits       2 macros; flops
+fragment records    64                   24                  flops
+decisions           16                   24                  flops, the keys apart
+==================  ===================  ==================  ===========================
+
+The receive sizes come from the densest legal traffic, 8-byte fragments at
+the 25G contract, which start 18 packets in the 48 cycles before the first
+one leaves. A CB generator keeps the keys of its decisions in a queue of
+their own, because 24 whole decisions (5,232 bits) would pass the largest
+array that stays in flops.
+
+Merge wait and slack
+~~~~~~~~~~~~~~~~~~~~
+
+At 25G a transmit fragment that takes a beat a cycle has every block whose
+beat came before its decision requested back to back, each with block 0's
+slack. A transmit port-direction that loses a grant cannot take two in the
+next cycle, so the lost cycle stays lost until its requests run dry. We
+therefore took one cycle out of the path from the decision to the pipelines
+(the CB generator's request register) in every build, and let a transmit op
+that has waited more than 5 cycles go ahead of receive in the merge. Each op
+keeps the low 4 bits of its push cycle in its op queue for that. Under the
+10G contract a transmit op never waits that long, so the 10G builds merge as
+before.
+
+The merge search (``dv/unit/port_ctrl/merge_wait.c``, run by hand) takes the
+25G receive contract as a bucket of line bytes with receive ops at least 2
+cycles apart, and keeps a repair offered whenever the merge is free and
+commands at their fastest spacing.
+
+======  =================================  ========  =======  ==========  =========
+build   merge rule                         transmit  receive  op queue,   states
+                                                              tx and rx
+======  =================================  ========  =======  ==========  =========
+10G     receive first (release 1.2)        5         2        3, 1        267,213
+10G     transmit after more than 5 cycles  5         2        3, 1        267,213
+25G     receive first                      8         2        5, 2        5,388,011
+25G     transmit after more than 5 cycles  7         3        4, 2        5,369,501
+======  =================================  ========  =======  ==========  =========
+
+A decision leaves ``1 + w + 7`` cycles after its op push, and the block
+enters a pipeline three cycles later, so block 0 keeps ``10 - w`` cycles of
+slack against its deadline ``t + 23``.
+
+======  =========  ==========  ===========  ===============  ==========
+build   lane       merge wait  decision by  pipeline entry   slack
+======  =========  ==========  ===========  ===============  ==========
+10G     transmit   5           ``t + 15``   ``t + 18``       5
+10G     receive    2           ``t + 12``   ``t + 15``       8
+25G     transmit   7           ``t + 17``   ``t + 20``       3
+25G     receive    3           ``t + 13``   ``t + 16``       7
+======  =========  ==========  ===========  ===============  ==========
+
+Under receive first the 25G transmit op would wait 8 cycles and its lane
+would hold 5 ops, one more than the op queue of 4. A bound of 4 cycles in
+place of 5 gives waits of 7 and 4, so 5 is the better choice.
+
+Transmit backlog
+~~~~~~~~~~~~~~~~
+
+The backlog counts transmit blocks admitted and neither granted nor
+cancelled, for all ports together, and a port admits a beat only while
+``backlog + 2 P <= tx_backlog`` held in the cycle before. The 25G build keeps
+``tx_backlog`` at 48, which leaves 40 blocks of room for its 4 ports. Every
+deadline is its beat's input cycle plus 23, so earliest deadline first ranks
+blocks by the cycle their beats arrived. A transmit head loses a grant only
+when 5 heads of no later deadline are granted in that cycle, at most 4 of
+them receive, so every lost grant also serves an older transmit block of
+another port, and the backlog bounds how many such blocks there are. A port
+alone that takes a beat a cycle holds at most 19 blocks, so it never meets
+the room.
+
+We found no closed bound that is both safe and loose enough for line rate,
+so the value rests on a cycle model of the 25G keystream path
+(``dv/unit/ks_sched/admission.c``, run by hand). It models the intake's
+admission, the tick and decision timing at the worst merge waits (7 and 3),
+the CB generators, the scheduler's queues, its ranking, receive discards and
+the backlog. Every transmit port offers a beat whenever it may, in fragments
+of up to 1,024 beats, and every receive port sends as many blocks as its
+window allows. Each row is 4 seeds of 200,000 cycles.
+
+=======  =============================================  =====  ======  =======  ========
+backlog  stimulus                                       least  tx      least    least tx
+                                                        tx     misses  rx       share
+                                                        slack          slack
+=======  =============================================  =====  ======  =======  ========
+48       4 transmit ports, receive at full rate         3      0       3        0.844
+48       the same, receive paused at random             3      0       6        0.901
+48       receive bursts on all 4 ports, timed to        2      0       3        0.965
+         transmit fragment starts
+48       the same, fragments of at most 32 beats        2      0       2        0.678
+48       the same, fragments of at most 8 beats         2      0       2        0.567
+48       1 transmit port alone, no receive              3      0       none     1.000
+48       1 transmit port, receive at full rate          3      0       7        1.000
+48       2 transmit ports, receive bursts               3      0       6        1.000
+88       4 ports, receive bursts                        0      0       1        0.995
+96       4 ports, receive bursts                        -1     45,851  0        0.997
+=======  =============================================  =====  ======  =======  ========
+
+Slack is the deadline less the pipeline entry cycle, so a value below 0 is a
+miss. At 48 no transmit block missed, no receive block was discarded, and a
+port took at least 0.56 beats a cycle with all 8 port-directions loaded,
+against its line rate of 0.37. The search is not a proof, which the README
+lists.
+
+Queues and sustained rates
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=========================  ===============  ===============  ===========================================
+queue                      10G builds       25G build        sustained rate
+=========================  ===============  ===============  ===========================================
+CB generator ticks         32 tx, 16 rx     64 tx, 24 rx     one tick in and one out a cycle
+CB generator decisions     16 and 16        16 tx, 24 rx     one per fragment, one every 2 cycles
+scheduler per              2                3                10G: two pushes in three cycles against one
+port-direction                                               block every two beats; 25G: a push and a
+                                                             grant every cycle, since a granted request
+                                                             holds its entry one more cycle
+op queues per lane         4                4                at most 3 and 1 (10G), 4 and 2 (25G)
+ring                       32 tx, 16 rx     64 tx, 24 rx     a write, a consume and a free every cycle
+=========================  ===============  ===============  ===========================================
+
 Timing
 ------
 
