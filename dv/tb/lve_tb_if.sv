@@ -3,6 +3,7 @@ interface lve_tb_ctl_if (
 );
   logic            rst_n;
   longint unsigned cycle;
+  logic [lve_pkg::MAX_PORTS-1:0] line_exempt;  // receive ports allowed to break the line contract
 
   // KEY STORE BACKDOOR
   bit                                  flip_request;

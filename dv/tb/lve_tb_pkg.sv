@@ -8,14 +8,19 @@ package lve_tb_pkg;
   import "DPI-C" function void lve_model_reset();
   import "DPI-C" function void lve_model_set_ready(input int ready);
   import "DPI-C" function void lve_model_write(input int address, input int data);
+  import "DPI-C" function void lve_model_set_beat_bytes(input int bytes);
+  import "DPI-C" function void lve_model_set_pipelines(input int count);
+  import "DPI-C" function int lve_model_read(input int address, output int unsigned value);
   import "DPI-C" function int lve_model_beat(
     input int port,
     input int dir,
-    input longint unsigned data,
+    input longint unsigned data_lo,
+    input longint unsigned data_hi,
     input int keep,
     input int last,
     input longint unsigned user,
-    output longint unsigned out_data,
+    output longint unsigned out_lo,
+    output longint unsigned out_hi,
     output int out_keep,
     output int out_last,
     output longint unsigned out_user
@@ -158,6 +163,7 @@ package lve_tb_pkg;
     static int errors;
     static int checks;
     static int max_errors = 40;
+    static int beat_bytes = 8;
     static virtual lve_tb_ctl_if ctl;
 
     static function longint unsigned now();
@@ -185,6 +191,14 @@ package lve_tb_pkg;
     static function void note(string text);
       $display("seed=%0d cycle=%0d %s", seed, ctl.cycle, text);
     endfunction
+
+    // data/keep/last/user at the build's beat width
+    static function string beat(logic [DATA_W-1:0] data, logic [KEEP_W-1:0] keep, bit last,
+                                logic [63:0] user);
+      if (beat_bytes == 8)
+        return $sformatf("%016h/%02h/%0d/%016h", data[63:0], keep[7:0], last, user);
+      return $sformatf("%032h/%04h/%0d/%016h", data, keep, last, user);
+    endfunction
   endclass
 
   function automatic int reg_addr(string name);
@@ -193,10 +207,21 @@ package lve_tb_pkg;
     return value;
   endfunction
 
-  function automatic int popcount8(logic [7:0] keep);
+  function automatic int popcount(logic [KEEP_W-1:0] keep);
     int count = 0;
-    for (int lane = 0; lane < 8; lane++) count += int'(keep[lane]);
+    for (int lane = 0; lane < KEEP_W; lane++) count += int'(keep[lane]);
     return count;
+  endfunction
+
+  function automatic logic [KEEP_W-1:0] lanes_of(int bytes);
+    return KEEP_W'((32'd1 << bytes) - 1);
+  endfunction
+
+  // Random bytes in the low lanes of a beat, zero above
+  function automatic logic [DATA_W-1:0] noise(int bytes);
+    logic [DATA_W-1:0] value = {$urandom(), $urandom(), $urandom(), $urandom()};
+    for (int lane = bytes; lane < KEEP_W; lane++) value[8*lane+:8] = '0;
+    return value;
   endfunction
 
   function automatic logic [127:0] random_key();
@@ -205,17 +230,22 @@ package lve_tb_pkg;
 
   // PACKETS
   class lve_packet;
+    int              beat_bytes;
     bit              mark;
     logic [63:0]     user;
-    logic [63:0]     data[$];
-    logic [7:0]      keep[$];
+    logic [DATA_W-1:0] data[$];
+    logic [KEEP_W-1:0] keep[$];
     bit              last[$];
     bit              probe;
     fault_e          fault;
     fault_e          after;  // the fault a probe follows
     bit              lost_frame;  // sent in a frame whose mark was lost
 
-    function void add_beat(logic [63:0] value, logic [7:0] lanes, bit end_of_packet);
+    function new(int beat_bytes = 8);
+      this.beat_bytes = beat_bytes;
+    endfunction
+
+    function void add_beat(logic [DATA_W-1:0] value, logic [KEEP_W-1:0] lanes, bit end_of_packet);
       data.push_back(value);
       keep.push_back(lanes);
       last.push_back(end_of_packet);
@@ -223,12 +253,13 @@ package lve_tb_pkg;
 
     // Bytes outside TKEEP carry noise on purpose; the output must show them as zero.
     function void fill(int length);
-      int beats = (length + 7) / 8;
+      int beats = (length + beat_bytes - 1) / beat_bytes;
       if (beats == 0) beats = 1;
       for (int beat = 0; beat < beats; beat++) begin
-        int remaining = length - 8 * beat;
-        logic [7:0] lanes = remaining >= 8 ? 8'hFF : (remaining <= 0 ? 8'h01 : 8'((1 << remaining) - 1));
-        add_beat({$urandom(), $urandom()}, lanes, beat == beats - 1);
+        int remaining = length - beat_bytes * beat;
+        logic [KEEP_W-1:0] lanes = remaining >= beat_bytes ? lanes_of(beat_bytes) :
+                                   (remaining <= 0 ? lanes_of(1) : lanes_of(remaining));
+        add_beat(noise(beat_bytes), lanes, beat == beats - 1);
       end
     endfunction
   endclass
@@ -241,9 +272,9 @@ package lve_tb_pkg;
 
   typedef struct {
     longint unsigned t;
-    logic [63:0]     data;
-    logic [63:0]     in_data;
-    logic [7:0]      keep;
+    logic [DATA_W-1:0] data;
+    logic [DATA_W-1:0] in_data;
+    logic [KEEP_W-1:0] keep;
     bit              last;
     logic [63:0]     user;
     int              flags;
@@ -255,8 +286,8 @@ package lve_tb_pkg;
   } expected_t;
 
   typedef struct {
-    logic [63:0]     data;
-    logic [7:0]      keep;
+    logic [DATA_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
     bit              last;
     logic [63:0]     user;
     longint unsigned cycle;
@@ -481,6 +512,11 @@ package lve_tb_pkg;
     int                   stretch_max = 64;
     int                   stretches;
     bit                   full_rate;  // a stretch ignores the line pacing
+    int                   beat_bytes;
+    bit                   dense;         // 16-byte beats: every beat uses the window's slack
+    int                   tail_percent;  // 16-byte beats: fragments whose last two beats use it
+    longint               line_excess;   // bytes over the rate, in 64ths, of the last beat's window
+    longint unsigned      line_cycle;
 
     // Burst errors. The framer follows the burst rules itself and counts every fragment
     // under the class it means it to get, so that the model can be checked against them.
@@ -518,6 +554,10 @@ package lve_tb_pkg;
 
     localparam longint unsigned LINE_WORD = 34112;  // 533 MHz over 156.25 M words per second
 
+    // Line of 16-byte beats, in 64ths of a byte: 25 Gb/s at 533 MHz, and the slack of a window
+    localparam longint LINE_RATE = 375;
+    localparam longint LINE_SLACK = 2048;
+
     function new(lve_env env, virtual lve_stream_if vif, int port, int dir);
       this.env  = env;
       this.vif  = vif;
@@ -525,6 +565,7 @@ package lve_tb_pkg;
       this.dir  = dir;
       transmit = dir == env.tx_dir;
       bursts = dir == 1;
+      beat_bytes = env.beat_bytes;
     endfunction
 
     function void clear_bus();
@@ -557,6 +598,39 @@ package lve_tb_pkg;
     // Returns once the beat has been taken, or when a reset has cut the packet. A beat that
     // waits for TREADY stays valid until the reset is asserted, because the reset task moves
     // the epoch on half a cycle earlier.
+    // WINDOWED LINE
+    // Line bytes of a beat: its payload in whole words, and a header word or a mark's two
+    // words on a packet start.
+    function int line_bytes(lve_packet packet, int beat);
+      int bytes = 8 * ((popcount(packet.keep[beat]) + 7) / 8);
+      if (beat == 0) bytes += packet.mark ? 16 : 8;
+      return bytes;
+    endfunction
+
+    // Excess of every window that ends in the cycle before this one, floored at zero
+    function longint line_level();
+      longint level = line_excess - LINE_RATE * longint'(lve_log::now() - line_cycle - 1);
+      return level > 0 ? level : 0;
+    endfunction
+
+    // A paced beat goes once the windows before it are within a cycle's bytes of the rate.
+    // A slack beat goes as soon as no window ending at it exceeds the bound.
+    task line_wait(int bytes, bit slack);
+      longint level, excess;
+      forever begin
+        level = line_level();
+        excess = 64 * bytes - LINE_RATE + level;
+        if (epoch != env.epoch) return;
+        if (lve_log::now() > line_cycle &&
+            (slack ? excess <= LINE_SLACK : level <= LINE_RATE)) begin
+          line_excess = excess;
+          line_cycle = lve_log::now();
+          return;
+        end
+        @(posedge vif.clk);
+      end
+    endtask
+
     task drive_beat(lve_packet packet, int beat);
       vif.tvalid[port] <= 1'b1;
       vif.tdata[port]  <= packet.data[beat];
@@ -573,6 +647,10 @@ package lve_tb_pkg;
       if (epoch != env.epoch) return;
       while ((env.gate[port] || !env.live) && epoch == env.epoch) @(posedge vif.clk);
       if (packet.mark) repeat (mark_gap) @(posedge vif.clk);
+      if (beat_bytes == 16 && pace == PACE_LINE && !full_rate) begin
+        send_windowed(packet);
+        return;
+      end
       if (pace == PACE_LINE && !full_rate && !packet.mark) begin
         if (back_to_back) pass_slot();
         else next_slot();
@@ -588,6 +666,20 @@ package lve_tb_pkg;
           while (lve_log::now() < last_start + 1 && epoch == env.epoch) @(posedge vif.clk);
           env.sent[2 * port + dir].push_back(packet);
         end
+        drive_beat(packet, beat);
+      end
+    endtask
+
+    // A realigned tail brings the last two beats as early as the window allows.
+    task send_windowed(lve_packet packet);
+      int beats = packet.data.size();
+      bit tail = beats >= 3 && $urandom_range(99) < tail_percent;
+      for (int beat = 0; beat < beats && epoch == env.epoch; beat++) begin
+        if (beat == 0)
+          while (lve_log::now() < last_start + 1 && epoch == env.epoch) @(posedge vif.clk);
+        line_wait(line_bytes(packet, beat), dense || (tail && beat >= beats - 2));
+        if (epoch != env.epoch) break;
+        if (beat == 0) env.sent[2 * port + dir].push_back(packet);
         drive_beat(packet, beat);
       end
     endtask
@@ -609,10 +701,10 @@ package lve_tb_pkg;
     endfunction
 
     function lve_packet make_mark(logic [63:0] user);
-      lve_packet packet = new();
+      lve_packet packet = new(beat_bytes);
       packet.mark = 1'b1;
       packet.user = user;
-      packet.add_beat(64'({$urandom(), $urandom()}), 8'h00, 1'b1);
+      packet.add_beat(noise(beat_bytes), '0, 1'b1);
       return packet;
     endfunction
 
@@ -636,11 +728,11 @@ package lve_tb_pkg;
 
     function lve_packet make_fragment(int port_id, int offset, int length, longint unsigned frame,
                                       int key_index);
-      lve_packet packet = new();
+      lve_packet packet = new(beat_bytes);
       lve_desc_t desc = '0;
       desc.port_id = 16'(port_id);
       desc.length = 14'(length);
-      desc.offset = 18'(offset);
+      desc.offset = OFFSET_W'(offset);
       desc.last_frag = 1'($urandom_range(1));
       desc.key_index = transmit ? 2'($urandom_range(3)) : 2'(key_index);
       desc.fcnt_low = 4'(frame);
@@ -655,14 +747,18 @@ package lve_tb_pkg;
       packet.fault = kind;
       case (kind)
         FAULT_HEADER: desc.hdr_err = 1'b1;
-        FAULT_DESC_OFFSET: desc.offset = desc.offset | 18'(1 + $urandom_range(6));
+        FAULT_DESC_OFFSET: desc.offset = desc.offset | OFFSET_W'(1 + $urandom_range(6));
         FAULT_DESC_LENGTH: begin
           desc.length = '0;
           packet.data = packet.data[0:0];
-          packet.keep = '{8'h0F};
+          packet.keep = '{KEEP_W'(4'hF)};
           packet.last = '{1'b1};
         end
-        FAULT_DESC_FRAME: desc.offset = 18'(env.frame_length[dir] + 8 * $urandom_range(16));
+        FAULT_DESC_FRAME: begin
+          int offset = env.frame_length[dir] + 8 * $urandom_range(16);
+          if (offset > MAX_FRAME_LEN) offset = MAX_FRAME_LEN;
+          desc.offset = OFFSET_W'(offset);
+        end
         FAULT_UNKNOWN_PID: desc.port_id = 16'(env.unknown_pid(port));
         FAULT_KEY_INDEX_3: desc.key_index = 2'd3;
         FAULT_EMPTY_SLOT: desc.key_index = desc.key_index == 2'd1 ? 2'd2 : 2'd1;
@@ -674,15 +770,16 @@ package lve_tb_pkg;
           packet.last = packet.last[0:cut];
         end
         FAULT_TLAST_LATE: begin
-          packet.keep[beats-1] = 8'hFF;
+          packet.keep[beats-1] = lanes_of(beat_bytes);
           packet.last[beats-1] = 1'b0;
-          repeat ($urandom_range(4, 1)) packet.add_beat({$urandom(), $urandom()}, 8'hFF, 1'b0);
-          packet.keep[packet.keep.size()-1] = 8'h07;
+          repeat ($urandom_range(4, 1)) packet.add_beat(noise(beat_bytes), lanes_of(beat_bytes), 1'b0);
+          packet.keep[packet.keep.size()-1] = lanes_of(3);
           packet.last[packet.last.size()-1] = 1'b1;
         end
         FAULT_KEEP: begin
           int beat = $urandom_range(beats - 1);
-          packet.keep[beat] = packet.keep[beat] == 8'hFF ? 8'h7F : ((packet.keep[beat] << 1) | 8'h01);
+          logic [KEEP_W-1:0] full = lanes_of(beat_bytes);
+          packet.keep[beat] = packet.keep[beat] == full ? full >> 1 : ((packet.keep[beat] << 1) | 1'b1);
         end
         default: ;
       endcase
@@ -808,8 +905,8 @@ package lve_tb_pkg;
             lve_log::now() + gap + (window / 8 + 8) * 4 >= frame_end) break;
         wait_cycle(lve_log::now() + gap);
         burst.kind = MARK_BURST;
-        burst.offset = 18'(offset);
-        burst.length = 18'(window);
+        burst.offset = OFFSET_W'(offset);
+        burst.length = OFFSET_W'(window);
         burst.onu = 7'(onu);
         send(make_mark(burst));
         cursor = offset;
@@ -936,8 +1033,8 @@ package lve_tb_pkg;
     function lve_packet burst_mark(int start, int length, int onu);
       lve_burst_mark_t burst = '0;
       burst.kind = MARK_BURST;
-      burst.offset = 18'(start);
-      burst.length = 18'(length);
+      burst.offset = OFFSET_W'(start);
+      burst.length = OFFSET_W'(length);
       burst.onu = 7'(onu);
       return make_mark(burst);
     endfunction
@@ -1505,7 +1602,7 @@ package lve_tb_pkg;
         if (mark && user[63]) begin
           if (cycle > last_beat[pd] + 64) tx_burst_cg.sample(BURST_AFTER_GAP);
           if (bursts_in_frame[pd] > 0) tx_burst_cg.sample(BURST_SECOND);
-          if (user[42:36] != 0) tx_burst_cg.sample(BURST_OTHER_OWNER);
+          if (user[44:38] != 0) tx_burst_cg.sample(BURST_OTHER_OWNER);
           if (cycle == last_fragment_end[pd] + 2) tx_burst_cg.sample(BURST_MARK_STRETCH);
           bursts_in_frame[pd]++;
         end else if (mark) begin
@@ -1608,9 +1705,9 @@ package lve_tb_pkg;
     longint unsigned      output_beats[PD_COUNT];
     longint unsigned      dropped_beats[PD_COUNT];
     bit                   held[PD_COUNT];
-    logic [63:0]          held_data[PD_COUNT];
+    logic [DATA_W-1:0]    held_data[PD_COUNT];
     logic [63:0]          held_user[PD_COUNT];
-    logic [7:0]           held_keep[PD_COUNT];
+    logic [KEEP_W-1:0]    held_keep[PD_COUNT];
     bit                   held_last[PD_COUNT];
     int                   in_beat[PD_COUNT];
     bit                   in_encrypt[PD_COUNT];
@@ -1738,10 +1835,10 @@ package lve_tb_pkg;
       lve_log::check(!apb.pready, "PREADY in reset", "0", "1");
     endfunction
 
-    function void take_input(int port, int dir, logic [63:0] data, logic [7:0] keep, bit last,
-                             logic [63:0] user, longint unsigned cycle);
+    function void take_input(int port, int dir, logic [DATA_W-1:0] data, logic [KEEP_W-1:0] keep,
+                             bit last, logic [63:0] user, longint unsigned cycle);
       int pd = 2 * port + dir;
-      longint unsigned out_data, out_user;
+      longint unsigned out_lo, out_hi, out_user;
       int out_keep, out_last;
       int flags;
       expected_t item;
@@ -1761,8 +1858,8 @@ package lve_tb_pkg;
         taken = cov.taken(port, context_index);
       end
 
-      flags = lve_model_beat(port, dir, data, int'(keep), int'(last), user, out_data, out_keep,
-                             out_last, out_user);
+      flags = lve_model_beat(port, dir, data[63:0], data[127:64], int'(keep), int'(last), user,
+                             out_lo, out_hi, out_keep, out_last, out_user);
 
       // COVERAGE
       cov.in_packet[pd] = !(flags & BEAT_END);
@@ -1776,8 +1873,8 @@ package lve_tb_pkg;
       cov.input_beat(dir, pd, start, start && keep == 0 && last, user, !known,
                      known && env.shadow[port][int'(user[15:0])].bcast, flags, cycle);
       if (pd == trace_pd)
-        lve_log::note($sformatf("in  %016h/%02h/%0d/%016h flags %03h", data, keep, last, user, flags));
-      input_bytes[pd] += popcount8(keep);
+        lve_log::note($sformatf("in  %s flags %03h", lve_log::beat(data, keep, last, user), flags));
+      input_bytes[pd] += popcount(keep);
       input_beats[pd]++;
       env.progress = cycle;
 
@@ -1799,9 +1896,9 @@ package lve_tb_pkg;
       // dropped fragments are queued as well. Beats after a length fault never reach it.
       if ((flags & BEAT_EMIT) || (dir == env.tx_dir && !(flags & BEAT_INTAKE))) begin
         item.t = cycle;
-        item.data = out_data;
+        item.data = {out_hi, out_lo};
         item.in_data = data;
-        item.keep = 8'(out_keep);
+        item.keep = KEEP_W'(out_keep);
         item.last = out_last != 0;
         item.user = out_user;
         item.flags = flags;
@@ -1862,9 +1959,9 @@ package lve_tb_pkg;
                        "encrypted payload", "clear payload");
       end
       if (item.probe && ((item.flags >> 8) & 15) == 0) begin
-        if (!out_bad[pd] && !user[60]) probes_recovered++;
+        if (!out_bad[pd] && !user[61]) probes_recovered++;
         else miss($sformatf("port %0d dir %0d recovery", port, dir), "clean fragment",
-                  $sformatf("err %0d class %0d mismatch %0d", user[60], user[59:56], out_bad[pd]));
+                  $sformatf("err %0d class %0d mismatch %0d", user[61], user[60:57], out_bad[pd]));
       end
       out_bytes[pd] = 0;
       out_equal_bytes[pd] = 0;
@@ -1897,23 +1994,29 @@ package lve_tb_pkg;
       for (int pd = 0; pd < PD_COUNT; pd++) close_block(pd);
     endfunction
 
-    function void compare(int port, int dir, expected_t item, logic [63:0] data, logic [7:0] keep,
-                          bit last, logic [63:0] user, longint unsigned cycle);
+    function void compare(int port, int dir, expected_t item, logic [DATA_W-1:0] data,
+                          logic [KEEP_W-1:0] keep, bit last, logic [63:0] user,
+                          longint unsigned cycle);
       int pd = 2 * port + dir;
       string where = $sformatf("port %0d %s beat in at %0d", port, dir ? "US" : "DS", item.t);
       bit ok = data == item.data && keep == item.keep && last == item.last && user == item.user;
       if (!ok) begin
         out_bad[pd] = 1'b1;
         lve_log::fail({where, " data/keep/last/tuser"},
-                      $sformatf("%016h/%02h/%0d/%016h", item.data, item.keep, item.last, item.user),
-                      $sformatf("%016h/%02h/%0d/%016h", data, keep, last, user));
+                      lve_log::beat(item.data, item.keep, item.last, item.user),
+                      lve_log::beat(data, keep, last, user));
       end else begin
         lve_log::checks++;
       end
 
-      // rule 1: a keystream block seen twice means a counter block was reused
-      if ((item.flags & BEAT_CRYPT) && keep == 8'hFF && ok) begin
-        bit [63:0] half = data ^ item.in_data;
+      // rule 1: a keystream block seen twice means a counter block was reused. A 16-byte beat
+      // holds a whole block, or its first half when the beat ends early.
+      if ((item.flags & BEAT_CRYPT) && env.beat_bytes == 16 && keep[7:0] == 8'hFF && ok) begin
+        logic [DATA_W-1:0] block = data ^ item.in_data;
+        record_block(block[63:0], keep == 16'hFFFF, block[127:64], where);
+      end else if ((item.flags & BEAT_CRYPT) && env.beat_bytes == 8 && keep == KEEP_W'(8'hFF) &&
+                   ok) begin
+        bit [63:0] half = data[63:0] ^ item.in_data[63:0];
         if (item.beat % 2 == 0) begin
           close_block(pd);
           keystream_open[pd] = 1'b1;
@@ -1933,7 +2036,7 @@ package lve_tb_pkg;
         lve_desc_t desc = user;
         lve_log::check(desc.key_index != 2'd0, {where, " key index of an encrypted port ID"},
                        "1 or 2", "0");
-        for (int lane = 0; lane < 8; lane++) begin
+        for (int lane = 0; lane < env.beat_bytes; lane++) begin
           if (keep[lane]) begin
             out_bytes[pd]++;
             if (data[8*lane+:8] == item.in_data[8*lane+:8]) out_equal_bytes[pd]++;
@@ -1949,14 +2052,14 @@ package lve_tb_pkg;
       output_beats[pd]++;
     endfunction
 
-    function void take_output(int port, int dir, bit valid, bit ready, logic [63:0] data,
-                              logic [7:0] keep, bit last, logic [63:0] user,
+    function void take_output(int port, int dir, bit valid, bit ready, logic [DATA_W-1:0] data,
+                              logic [KEEP_W-1:0] keep, bit last, logic [63:0] user,
                               longint unsigned cycle);
       int pd = 2 * port + dir;
       longint unsigned eligible;
 
       if (pd == trace_pd && valid)
-        lve_log::note($sformatf("out %016h/%02h/%0d/%016h ready %0d", data, keep, last, user, ready));
+        lve_log::note($sformatf("out %s ready %0d", lve_log::beat(data, keep, last, user), ready));
       if (loose[pd]) begin
         take_loose(port, dir, valid, data, keep, last, user, cycle);
         return;
@@ -1969,7 +2072,7 @@ package lve_tb_pkg;
       if (expected[pd].size() == 0) begin
         if (valid)
           lve_log::fail($sformatf("port %0d %s output", port, line_name(dir)), "no beat",
-                        $sformatf("%016h/%02h/%0d/%016h", data, keep, last, user));
+                        lve_log::beat(data, keep, last, user));
         return;
       end
 
@@ -1992,8 +2095,8 @@ package lve_tb_pkg;
         out_bad[pd] = 1'b1;
         lve_log::fail($sformatf("port %0d %s output beat in at %0d", port, line_name(dir),
                                 expected[pd][0].t),
-                      $sformatf("%016h/%02h/%0d/%016h at %0d", expected[pd][0].data,
-                                expected[pd][0].keep, expected[pd][0].last, expected[pd][0].user,
+                      $sformatf("%s at %0d", lve_log::beat(expected[pd][0].data,
+                                expected[pd][0].keep, expected[pd][0].last, expected[pd][0].user),
                                 eligible), "no beat");
       end
     endfunction
@@ -2001,9 +2104,9 @@ package lve_tb_pkg;
     // The delay line, read stage and output register are stepped on the sampled TREADY alone,
     // and the design's beats are matched in order with the beats leaving the output register.
     // Entries of dropped fragments also pass the read stage, which delays catching up.
-    function void take_tx_output(int port, int dir, bit valid, bit ready, logic [63:0] data,
-                                 logic [7:0] keep, bit last, logic [63:0] user,
-                                 longint unsigned cycle);
+    function void take_tx_output(int port, int dir, bit valid, bit ready,
+                                 logic [DATA_W-1:0] data, logic [KEEP_W-1:0] keep, bit last,
+                                 logic [63:0] user, longint unsigned cycle);
       int pd = 2 * port + dir;
       string name = line_name(dir);
 
@@ -2028,8 +2131,8 @@ package lve_tb_pkg;
         out_item[pd].late = 1'b1;
         out_bad[pd] = 1'b1;
         lve_log::fail($sformatf("port %0d %s output beat in at %0d", port, name, out_item[pd].t),
-                      $sformatf("%016h/%02h/%0d/%016h presented", out_item[pd].data,
-                                out_item[pd].keep, out_item[pd].last, out_item[pd].user),
+                      $sformatf("%s presented", lve_log::beat(out_item[pd].data,
+                                out_item[pd].keep, out_item[pd].last, out_item[pd].user)),
                       "no TVALID");
       end
 
@@ -2083,9 +2186,9 @@ package lve_tb_pkg;
           out_bad[pd] = 1'b1;
           lve_log::fail($sformatf("port %0d %s output beat in at %0d", port, name,
                                   departed[pd][index].t),
-                        $sformatf("%016h/%02h/%0d/%016h at %0d", departed[pd][index].data,
+                        $sformatf("%s at %0d", lve_log::beat(departed[pd][index].data,
                                   departed[pd][index].keep, departed[pd][index].last,
-                                  departed[pd][index].user, departed[pd][index].leave),
+                                  departed[pd][index].user), departed[pd][index].leave),
                         "no beat");
         end
       end
@@ -2093,22 +2196,23 @@ package lve_tb_pkg;
       if (seen[pd].size() > 0 && expected[pd].size() == 0 && !read_full[pd] && !out_full[pd]) begin
         observed_t beat = seen[pd].pop_front();
         lve_log::fail($sformatf("port %0d %s output at %0d", port, name, beat.cycle), "no beat",
-                      $sformatf("%016h/%02h/%0d/%016h", beat.data, beat.keep, beat.last, beat.user));
+                      lve_log::beat(beat.data, beat.keep, beat.last, beat.user));
       end
     endfunction
 
     // Receive only. Each beat the model expects either leaves on time, or is replaced by a null
     // terminator, or is missing together with the rest of its fragment. A cut keeps the class
     // the fragment has from its decision, and its unsent bytes are counted there.
-    function void take_loose(int port, int dir, bit valid, logic [63:0] data, logic [7:0] keep,
-                             bit last, logic [63:0] user, longint unsigned cycle);
+    function void take_loose(int port, int dir, bit valid, logic [DATA_W-1:0] data,
+                             logic [KEEP_W-1:0] keep, bit last, logic [63:0] user,
+                             longint unsigned cycle);
       int pd = 2 * port + dir;
       string where;
       expected_t item;
       if (expected[pd].size() == 0 || expected[pd][0].t + env.latency > cycle) begin
         if (valid)
           lve_log::fail($sformatf("port %0d %s output", port, line_name(dir)), "no beat",
-                        $sformatf("%016h/%02h/%0d/%016h", data, keep, last, user));
+                        lve_log::beat(data, keep, last, user));
         return;
       end
       item = expected[pd].pop_front();
@@ -2125,31 +2229,31 @@ package lve_tb_pkg;
           loose_contract[pd]++;
           env.coverage.outcome(dir, lve_coverage::DROPPED, lve_reg("CLASS_CONTRACT"));
         end else if (loose_state[pd] == 2 && loose_kept[pd] != 0) begin
-          loose_kept_bytes[pd][loose_kept[pd]] += popcount8(item.keep);
+          loose_kept_bytes[pd][loose_kept[pd]] += popcount(item.keep);
         end
         return;
       end
 
       if (loose_state[pd] != 0) begin
         lve_log::fail({where, " beat of a dropped or cut fragment"}, "no beat",
-                      $sformatf("%016h/%02h/%0d/%016h", data, keep, last, user));
+                      lve_log::beat(data, keep, last, user));
       end else if (keep == 0 && last && !(item.flags & BEAT_MARK)) begin
         logic [63:0] terminator = item.user;
         int decided = (item.flags >> BEAT_DECISION_SHIFT) & 15;
-        terminator[60:56] = {1'b1, 4'(decided != 0 ? decided : lve_reg("CLASS_CONTRACT"))};
+        terminator[61:57] = {1'b1, 4'(decided != 0 ? decided : lve_reg("CLASS_CONTRACT"))};
         lve_log::check(item.beat != 0 && data == 0 && user == terminator,
                        {where, " null terminator"},
-                       $sformatf("%016h/00/1/%016h, not at a packet start", 64'h0, terminator),
-                       $sformatf("%016h/%02h/%0d/%016h, beat %0d", data, keep, last, user, item.beat));
+                       $sformatf("%s, not at a packet start", lve_log::beat('0, '0, 1'b1, terminator)),
+                       $sformatf("%s, beat %0d", lve_log::beat(data, keep, last, user), item.beat));
         loose_state[pd] = 2;
         loose_kept[pd] = decided;
         if (decided != 0) env.coverage.outcome(dir, lve_coverage::FLAGGED, decided);
         else env.coverage.outcome(dir, lve_coverage::CUT, lve_reg("CLASS_CONTRACT"));
-        if (decided != 0) loose_kept_bytes[pd][decided] += popcount8(item.keep);
+        if (decided != 0) loose_kept_bytes[pd][decided] += popcount(item.keep);
         else loose_contract[pd]++;
       end else begin
         compare(port, dir, item, data, keep, last, user, cycle);
-        loose_bytes_out[pd] += popcount8(keep);
+        loose_bytes_out[pd] += popcount(keep);
         if ((item.flags & BEAT_FRAGMENT_END) && !(item.flags & BEAT_MARK) &&
             ((item.flags >> 8) & 15) == 0)
           loose_passed[pd]++;
@@ -2219,6 +2323,7 @@ package lve_tb_pkg;
     int                   ports;
     int                   pipelines;
     int                   latency;
+    int                   beat_bytes;
     bit                   onu;
     int                   tx_dir;
     int                   rx_dir;
@@ -2260,7 +2365,7 @@ package lve_tb_pkg;
     function new(virtual lve_tb_ctl_if ctl, virtual lve_apb_if apb_vif,
                  virtual lve_stream_if ds_in, virtual lve_stream_if ds_out,
                  virtual lve_stream_if us_in, virtual lve_stream_if us_out, int ports,
-                 int pipelines, int latency, bit onu);
+                 int pipelines, int latency, bit onu, int beat_bytes);
       this.ctl = ctl;
       this.apb_vif = apb_vif;
       this.ds_in = ds_in;
@@ -2271,6 +2376,8 @@ package lve_tb_pkg;
       this.pipelines = pipelines;
       this.latency = latency;
       this.onu = onu;
+      this.beat_bytes = beat_bytes;
+      lve_log::beat_bytes = beat_bytes;
       tx_dir = onu ? 1 : 0;
       rx_dir = 1 - tx_dir;
       if (onu) begin
@@ -2296,6 +2403,8 @@ package lve_tb_pkg;
       end
       lve_model_init(ports);
       lve_model_set_role(onu);
+      lve_model_set_beat_bytes(beat_bytes);
+      lve_model_set_pipelines(pipelines);
     endfunction
 
     function virtual lve_stream_if in_vif(int dir);
@@ -2393,23 +2502,26 @@ package lve_tb_pkg;
       lve_model_set_ready(1);
     endtask
 
+    // Identity and reset values against the model's read values
     task check_identity();
-      int value;
-      apb.read(reg_addr("ID"), value);
-      lve_log::check_value("ID", lve_reg("ID_VALUE"), 32'(value));
-      apb.read(reg_addr("VERSION"), value);
-      lve_log::check_value("VERSION", lve_reg("VERSION_VALUE"), 32'(value));
-      apb.read(reg_addr("CONFIG"), value);
-      lve_log::check_value("CONFIG.ports", ports, lve_reg_config_ports(value));
-      lve_log::check_value("CONFIG.pipelines", pipelines, lve_reg_config_pipelines(value));
-      if (lve_reg("CONFIG_ROLE_ONU") < 0)
-        lve_log::fail("CONFIG.role", "CONFIG_ROLE_ONU in the register map", "no such symbol");
-      else
-        lve_log::check_value("CONFIG.role", onu, (value & lve_reg("CONFIG_ROLE_ONU")) != 0);
-      apb.read(reg_addr("FRAME_LEN_DS"), value);
-      lve_log::check_value("FRAME_LEN_DS reset", lve_reg("FRAME_LEN_RESET"), 32'(value));
-      apb.read(reg_addr("GRACE"), value);
-      lve_log::check_value("GRACE reset", lve_reg("GRACE_RESET"), 32'(value));
+      string names[$] = '{"ID", "VERSION", "CONFIG", "FRAME_LEN_DS", "FRAME_LEN_US", "GRACE"};
+      foreach (names[index]) begin
+        int value;
+        int unsigned expected;
+        apb.read(reg_addr(names[index]), value);
+        if (lve_model_read(reg_addr(names[index]), expected))
+          lve_log::check_value({names[index], " after reset"}, expected, 32'(value));
+        else
+          lve_log::fail({names[index], " after reset"}, "a read value from the model", "none");
+        if (names[index] == "CONFIG") begin
+          lve_log::check_value("CONFIG.ports", ports, lve_reg_config_ports(value));
+          lve_log::check_value("CONFIG.pipelines", pipelines, lve_reg_config_pipelines(value));
+          lve_log::check_value("CONFIG.role", onu, (value & lve_reg("CONFIG_ROLE_ONU")) != 0);
+          lve_log::check_value("CONFIG beat width",
+                               beat_bytes, (value & lve_reg("CONFIG_BEAT_BYTES_MASK")) >>
+                                           lve_reg("CONFIG_BEAT_BYTES_SHIFT"));
+        end
+      end
     endtask
 
     // COMMANDS

@@ -10,12 +10,16 @@ module lve_tb_top;
   localparam lve_cfg_t CFG = LVE_CFG_ONU;
 `elsif LVE_CFG_LAYOUT
   localparam lve_cfg_t CFG = LVE_CFG_LAYOUT;
+`elsif LVE_CFG_25G
+  localparam lve_cfg_t CFG = LVE_CFG_25G;
 `else
   localparam lve_cfg_t CFG = LVE_CFG_DEFAULT;
 `endif
   localparam int unsigned P = CFG.ports;
   localparam int unsigned RX_DIR = CFG.role == ROLE_ONU ? 0 : 1;
   localparam int unsigned HALF_PERIOD = 938;  // 533 MHz
+  localparam int unsigned BEAT_W = cfg_data_w(CFG);
+  localparam int unsigned LANES = CFG.beat_bytes;
 
   logic clk;
 
@@ -35,11 +39,29 @@ module lve_tb_top;
   initial ctl.cycle = 0;
   always @(posedge clk) ctl.cycle <= ctl.cycle + 1;
 
+  // BEAT LANES
+  // The stream interfaces are 16 bytes wide, and a build of 8-byte beats uses their low half.
+  logic [P-1:0][BEAT_W-1:0] ds_in_data, ds_out_data, us_in_data, us_out_data;
+  logic [P-1:0][ LANES-1:0] ds_in_keep, ds_out_keep, us_in_keep, us_out_keep;
+
+  for (genvar port = 0; port < P; port++) begin : g_lanes
+    assign ds_in_data[port]   = ds_in.tdata[port][BEAT_W-1:0];
+    assign ds_in_keep[port]   = ds_in.tkeep[port][LANES-1:0];
+    assign us_in_data[port]   = us_in.tdata[port][BEAT_W-1:0];
+    assign us_in_keep[port]   = us_in.tkeep[port][LANES-1:0];
+    assign ds_out.tdata[port] = DATA_W'(ds_out_data[port]);
+    assign ds_out.tkeep[port] = KEEP_W'(ds_out_keep[port]);
+    assign us_out.tdata[port] = DATA_W'(us_out_data[port]);
+    assign us_out.tkeep[port] = KEEP_W'(us_out_keep[port]);
+  end
+
   // DEVICE UNDER TEST
 `ifdef LVE_NETLIST
   lve_top_layout dut (
 `elsif LVE_CFG_ONU
   lve_top_onu dut (
+`elsif LVE_CFG_25G
+  lve_top_25g dut (
 `else
   lve_top #(
     .CFG(CFG)
@@ -49,26 +71,26 @@ module lve_tb_top;
     .rst_ni       (ctl.rst_n),
     .s_ds_tvalid_i(ds_in.tvalid[P-1:0]),
     .s_ds_tready_o(ds_in.tready[P-1:0]),
-    .s_ds_tdata_i (ds_in.tdata[P-1:0]),
-    .s_ds_tkeep_i (ds_in.tkeep[P-1:0]),
+    .s_ds_tdata_i (ds_in_data),
+    .s_ds_tkeep_i (ds_in_keep),
     .s_ds_tlast_i (ds_in.tlast[P-1:0]),
     .s_ds_tuser_i (ds_in.tuser[P-1:0]),
     .m_ds_tvalid_o(ds_out.tvalid[P-1:0]),
     .m_ds_tready_i(ds_out.tready[P-1:0]),
-    .m_ds_tdata_o (ds_out.tdata[P-1:0]),
-    .m_ds_tkeep_o (ds_out.tkeep[P-1:0]),
+    .m_ds_tdata_o (ds_out_data),
+    .m_ds_tkeep_o (ds_out_keep),
     .m_ds_tlast_o (ds_out.tlast[P-1:0]),
     .m_ds_tuser_o (ds_out.tuser[P-1:0]),
     .s_us_tvalid_i(us_in.tvalid[P-1:0]),
     .s_us_tready_o(us_in.tready[P-1:0]),
-    .s_us_tdata_i (us_in.tdata[P-1:0]),
-    .s_us_tkeep_i (us_in.tkeep[P-1:0]),
+    .s_us_tdata_i (us_in_data),
+    .s_us_tkeep_i (us_in_keep),
     .s_us_tlast_i (us_in.tlast[P-1:0]),
     .s_us_tuser_i (us_in.tuser[P-1:0]),
     .m_us_tvalid_o(us_out.tvalid[P-1:0]),
     .m_us_tready_i(us_out.tready[P-1:0]),
-    .m_us_tdata_o (us_out.tdata[P-1:0]),
-    .m_us_tkeep_o (us_out.tkeep[P-1:0]),
+    .m_us_tdata_o (us_out_data),
+    .m_us_tkeep_o (us_out_keep),
     .m_us_tlast_o (us_out.tlast[P-1:0]),
     .m_us_tuser_o (us_out.tuser[P-1:0]),
     .psel_i       (apb.psel),
@@ -100,6 +122,40 @@ module lve_tb_top;
     assign us_out.tuser[MAX_PORTS-1:P]   = '0;
   end
 
+  // RECEIVE LINE CONTRACT
+  // The windowed contract of 16-byte beats is checked on the stimulus, so that a contract
+  // error of the engine can never come from the testbench. A test that breaks it on purpose
+  // exempts the port.
+  if (LANES == 16) begin : g_line
+    for (genvar port = 0; port < P; port++) begin : g_port
+      if (RX_DIR == 0) begin : g_ds
+        lve_tb_line_check #(
+          .LANES(LANES)
+        ) u_check (
+          .clk   (clk),
+          .rst_n (ctl.rst_n),
+          .exempt(ctl.line_exempt[port]),
+          .port  (port),
+          .valid (ds_in.tvalid[port]),
+          .keep  (ds_in_keep[port]),
+          .last  (ds_in.tlast[port])
+        );
+      end else begin : g_us
+        lve_tb_line_check #(
+          .LANES(LANES)
+        ) u_check (
+          .clk   (clk),
+          .rst_n (ctl.rst_n),
+          .exempt(ctl.line_exempt[port]),
+          .port  (port),
+          .valid (us_in.tvalid[port]),
+          .keep  (us_in_keep[port]),
+          .last  (us_in.tlast[port])
+        );
+      end
+    end
+  end
+
   // RECEIVE OUTPUT TREADY
   // The engine ignores the receive output's TREADY, and the harness must tie it high.
   if (RX_DIR == 0) begin : g_rx_ds
@@ -119,6 +175,9 @@ module lve_tb_top;
 `ifdef LVE_CFG_ONU
 `define LVE_TB_KEY_STORE dut.u_top.g_port[port].u_port_ctrl.u_key_store
 `define LVE_TB_KEY_ROW `LVE_TB_KEY_STORE.u_key_ram.g_flops.mem_q
+`elsif LVE_CFG_25G
+`define LVE_TB_KEY_STORE dut.u_top.g_port[port].u_port_ctrl.u_key_store
+`define LVE_TB_KEY_ROW `LVE_TB_KEY_STORE.u_key_ram.g_macros.g_rows[0].g_columns[0].g_256x128.u_macro.mem
 `else
 `define LVE_TB_KEY_STORE dut.g_port[port].u_port_ctrl.u_key_store
 `define LVE_TB_KEY_ROW `LVE_TB_KEY_STORE.u_key_ram.g_macros.g_rows[0].g_columns[0].g_256x128.u_macro.mem
@@ -175,8 +234,9 @@ module lve_tb_top;
       us_out.tready[port] = 1'b1;
     end
 
+    ctl.line_exempt = '0;
     env = new(ctl, apb, ds_in, ds_out, us_in, us_out, P, CFG.pipelines, CFG.latency,
-              CFG.role == ROLE_ONU);
+              CFG.role == ROLE_ONU, CFG.beat_bytes);
     env.cls_rows = CFG.cls_rows;
     env.stash = CFG.stash;
 `ifdef LVE_NETLIST
@@ -193,8 +253,8 @@ module lve_tb_top;
       watchdog(env, test);
     join_none
 
-    $display("seed=%0d test %s on %0d ports, %0d pipelines, role %s", seed, name, P,
-             CFG.pipelines, CFG.role == ROLE_ONU ? "ONU" : "OLT");
+    $display("seed=%0d test %s on %0d ports, %0d pipelines, %0d-byte beats, role %s", seed, name,
+             P, CFG.pipelines, CFG.beat_bytes, CFG.role == ROLE_ONU ? "ONU" : "OLT");
     test.body();
 
     $display("%0d passed, %0d failed", lve_log::checks - lve_log::errors, lve_log::errors);

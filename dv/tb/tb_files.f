@@ -1,4 +1,5 @@
 lve_tb_if.sv
 lve_tb_pkg.sv
 lve_tb_tests_pkg.sv
+lve_tb_line_check.sv
 lve_tb_top.sv

@@ -41,10 +41,18 @@ TB_SEEDS_ecc_repair := 1
 TB_SEEDS_ecc_idle_load := 1
 TB_SEEDS_ecc_scrub_rate := 1
 TB_SEEDS_bcast_rekeys := 1 2
+TB_SEEDS_max_frame := 1
+TB_SEEDS_rx_dense := 1
+TB_SEEDS_merge_worst := 1
 
 # The ONU build runs the tests whose rules apply to it, at the same seeds.
 TB_ONU_TESTS := smoke random latency backpressure errors reset load recovery contract lost_mark \
-	us_drop bursts ecc_flips ecc_poison bcast_rekeys
+	us_drop bursts ecc_flips ecc_poison bcast_rekeys max_frame rx_dense
+
+# The 25G build is an OLT and runs every top-level test.
+TB_25G_TESTS := smoke random latency backpressure errors reset load recovery hold_short commands \
+	throughput contract lost_mark us_drop table_full bursts ecc_flips ecc_poison ecc_zeroize \
+	ecc_repair ecc_idle_load ecc_scrub_rate bcast_rekeys max_frame rx_dense merge_worst
 
 .PHONY: test-model test-top test-top-smoke test-top-random test-top-layout test-top-latency \
 	test-top-backpressure test-top-errors test-top-reset test-top-load test-top-hold_short \
@@ -52,7 +60,9 @@ TB_ONU_TESTS := smoke random latency backpressure errors reset load recovery con
 	test-top-table_full test-top-bursts test-top-ecc_flips test-top-ecc_poison \
 	test-top-ecc_zeroize test-top-ecc_repair test-top-ecc_idle_load test-top-ecc_scrub_rate load \
 	recovery ecc_long test-top-bcast_rekeys test-top-onu $(addprefix test-onu-,$(TB_ONU_TESTS)) \
-	load-onu recovery-onu
+	load-onu recovery-onu test-top-max_frame test-top-rx_dense test-top-merge_worst \
+	test-top-layout-max_frame test-top-smoke-max_frame test-top-25g \
+	$(addprefix test-25g-,$(TB_25G_TESTS)) load-25g recovery-25g coverage-25g
 
 # MODEL
 $(TB_MODEL): $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
@@ -135,6 +145,8 @@ TB_COVERAGE_layout := random latency backpressure errors reset load hold_short c
 	contract lost_mark recovery us_drop bursts ecc_flips ecc_poison ecc_zeroize ecc_repair \
 	ecc_idle_load ecc_scrub_rate bcast_rekeys
 TB_COVERAGE_onu := $(TB_ONU_TESTS)
+TB_COVERAGE_25g := random errors us_drop bursts backpressure ecc_flips load reset latency throughput \
+	max_frame rx_dense merge_worst
 
 $(TB_BUILD)/coverage-%/Vtb: $(TB_SOURCES) $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
 	$(call TB_VERILATE,$*,--coverage-line --coverage-user)
@@ -154,8 +166,11 @@ $(TB_COVERAGE_DIR)/$(1)-$(2)-$(3).result: $(TB_BUILD)/coverage-$(1)/Vtb FORCE
 
 TB_COVERAGE_RESULTS += $(TB_COVERAGE_DIR)/$(1)-$(2)-$(3).result
 endef
-$(foreach config,smoke layout onu,$(foreach test,$(TB_COVERAGE_$(config)), \
+$(foreach config,smoke layout onu 25g,$(foreach test,$(TB_COVERAGE_$(config)), \
 	$(eval $(call TB_COVERAGE_RUN,$(config),$(test),$(firstword $(TB_SEEDS_$(test)))))))
+
+coverage-25g: $(foreach test,$(TB_COVERAGE_25g),$(TB_COVERAGE_DIR)/25g-$(test)-$(firstword $(TB_SEEDS_$(test))).result)
+	@$(call TEST_SUMMARY,coverage-25g,$^)
 
 # RUNS
 # $(call TB_RUN,build,test,seeds,plusargs). A run passes only if it exits 0
@@ -254,6 +269,21 @@ test-top-ecc_scrub_rate: $(call TB_DEPS,default)
 test-top-bcast_rekeys: $(call TB_DEPS,default)
 	$(call TB_RUN,default,bcast_rekeys,$(TB_SEEDS_bcast_rekeys))
 
+test-top-max_frame: $(call TB_DEPS,default)
+	$(call TB_RUN,default,max_frame,$(TB_SEEDS_max_frame))
+
+test-top-smoke-max_frame: $(call TB_DEPS,smoke)
+	$(call TB_RUN,smoke,max_frame,$(TB_SEEDS_max_frame))
+
+test-top-layout-max_frame: $(call TB_DEPS,layout)
+	$(call TB_RUN,layout,max_frame,$(TB_SEEDS_max_frame))
+
+test-top-rx_dense: $(call TB_DEPS,default)
+	$(call TB_RUN,default,rx_dense,$(TB_SEEDS_rx_dense))
+
+test-top-merge_worst: $(call TB_DEPS,default)
+	$(call TB_RUN,default,merge_worst,$(TB_SEEDS_merge_worst))
+
 # ONU BUILD
 # test-onu-NAME runs one test on the ONU build. The load run is short here,
 # as on the OLT, and reset needs the random start state, as on the OLT.
@@ -271,6 +301,23 @@ test-onu-reset: $(call TB_DEPS,onu)
 	$(call TB_RUN,onu,reset,$(TB_SEEDS_reset),$(if $(filter verilator,$(TB_TOOL)),,$(SIM_RANDOM_INIT)))
 
 test-top-onu: $(addprefix test-onu-,$(TB_ONU_TESTS))
+
+# 25G BUILD
+# test-25g-NAME runs one test on the 25G build, in the simulator unless TB_TOOL=verilator.
+TB_25G_PLUSARGS_load := +CYCLES=20000
+
+define TB_25G_TARGET
+test-25g-$(1): $$(call TB_DEPS,25g)
+	$$(call TB_RUN,25g,$(1),$$(TB_SEEDS_$(1)),$$(TB_25G_PLUSARGS_$(1)))
+endef
+$(foreach test,$(filter-out reset,$(TB_25G_TESTS)),$(eval $(call TB_25G_TARGET,$(test))))
+
+test-25g-reset: $(call TB_DEPS,25g)
+	@if [ "$(TB_TOOL)" != verilator ] && [ -z "$(SIM_RANDOM_INIT)" ]; then \
+	  echo "test-25g-reset: SIM_RANDOM_INIT is not set, no random start state"; exit 1; fi
+	$(call TB_RUN,25g,reset,$(TB_SEEDS_reset),$(if $(filter verilator,$(TB_TOOL)),,$(SIM_RANDOM_INIT)))
+
+test-top-25g: $(addprefix test-25g-,$(TB_25G_TESTS))
 
 # Result files that a full test-top run must leave, so that a run that never
 # started is counted as a failure and not passed over.
@@ -299,6 +346,11 @@ TB_EXPECTED_RESULTS := $(TB_BUILD)/results/model-check.result \
 	$(call TB_RESULT,default,ecc_idle_load,$(TB_SEEDS_ecc_idle_load)) \
 	$(call TB_RESULT,default,ecc_scrub_rate,$(TB_SEEDS_ecc_scrub_rate)) \
 	$(call TB_RESULT,default,bcast_rekeys,$(TB_SEEDS_bcast_rekeys)) \
+	$(call TB_RESULT,default,max_frame,$(TB_SEEDS_max_frame)) \
+	$(call TB_RESULT,smoke,max_frame,$(TB_SEEDS_max_frame)) \
+	$(call TB_RESULT,layout,max_frame,$(TB_SEEDS_max_frame)) \
+	$(call TB_RESULT,default,rx_dense,$(TB_SEEDS_rx_dense)) \
+	$(call TB_RESULT,default,merge_worst,$(TB_SEEDS_merge_worst)) \
 	$(foreach test,$(TB_ONU_TESTS),$(call TB_RESULT,onu,$(test),$(TB_SEEDS_$(test))))
 
 test-top: test-model test-top-smoke test-top-random test-top-layout test-top-latency \
@@ -306,7 +358,8 @@ test-top: test-model test-top-smoke test-top-random test-top-layout test-top-lat
 	test-top-commands test-top-throughput test-top-contract test-top-lost_mark test-top-us_drop \
 	test-top-table_full test-top-bursts test-top-ecc_flips test-top-ecc_poison \
 	test-top-ecc_zeroize test-top-ecc_repair test-top-ecc_idle_load test-top-ecc_scrub_rate \
-	test-top-bcast_rekeys test-top-onu
+	test-top-bcast_rekeys test-top-max_frame test-top-smoke-max_frame test-top-layout-max_frame \
+	test-top-rx_dense test-top-merge_worst test-top-onu
 
 # LONG RUNS, OUTSIDE CI
 # All run in Verilator unless TB_TOOL is given (TB_TOOL=sim for the
@@ -314,7 +367,7 @@ test-top: test-model test-top-smoke test-top-random test-top-layout test-top-lat
 # load-onu and recovery-onu are the same runs on the ONU build.
 TB_LONG_TOOL := $(if $(filter command line environment,$(origin TB_TOOL)),$(TB_TOOL),verilator)
 
-recovery load ecc_long load-onu recovery-onu: TB_TOOL = $(TB_LONG_TOOL)
+recovery load ecc_long load-onu recovery-onu load-25g recovery-25g: TB_TOOL = $(TB_LONG_TOOL)
 
 load: $(call TB_DEPS,default,$(TB_LONG_TOOL))
 	$(call TB_RUN,default,load,$(TB_SEEDS_load_long),+CYCLES=1000000)
@@ -330,3 +383,9 @@ load-onu: $(call TB_DEPS,onu,$(TB_LONG_TOOL))
 
 recovery-onu: $(call TB_DEPS,onu,$(TB_LONG_TOOL))
 	$(call TB_RUN,onu,recovery,$(TB_SEEDS_recovery),+FAULTS=10000)
+
+load-25g: $(call TB_DEPS,25g,$(TB_LONG_TOOL))
+	$(call TB_RUN,25g,load,$(TB_SEEDS_load_long),+CYCLES=1000000)
+
+recovery-25g: $(call TB_DEPS,25g,$(TB_LONG_TOOL))
+	$(call TB_RUN,25g,recovery,$(TB_SEEDS_recovery),+FAULTS=10000)

@@ -1,0 +1,4 @@
++define+LVE_CFG_25G
+-F ../../rtl/lve.f
+-F ../../rtl/lve_macros_sim.f
+-F tb_files.f
