@@ -207,6 +207,16 @@ package lve_tb_pkg;
     return value;
   endfunction
 
+  // Line bytes of a beat: its payload in whole words, and a header word or a mark's two words
+  // on a packet start. A mark of the 8-byte line takes one word.
+  function automatic int line_bytes(logic [KEEP_W-1:0] keep, bit start, bit mark);
+    int bytes = 0;
+    for (int lane = 0; lane < KEEP_W; lane++) bytes += int'(keep[lane]);
+    bytes = 8 * ((bytes + 7) / 8);
+    if (start) bytes += mark ? 8 * (lve_log::beat_bytes / 8) : 8;
+    return bytes;
+  endfunction
+
   function automatic int popcount(logic [KEEP_W-1:0] keep);
     int count = 0;
     for (int lane = 0; lane < KEEP_W; lane++) count += int'(keep[lane]);
@@ -517,6 +527,10 @@ package lve_tb_pkg;
     int                   tail_percent;  // 16-byte beats: fragments whose last two beats use it
     longint               line_excess;   // bytes over the rate, in 64ths, of the last beat's window
     longint unsigned      line_cycle;
+    bit                   limit_frames;  // fragments and bursts at the limits of the frame
+    bit                   stall;         // no packet starts while set
+    int                   surge_length;  // line without bursts: the next fragment, at full rate
+    int                   limit_fragments;  // 8-byte fragments sent in the last word of a frame
 
     // Burst errors. The framer follows the burst rules itself and counts every fragment
     // under the class it means it to get, so that the model can be checked against them.
@@ -599,13 +613,6 @@ package lve_tb_pkg;
     // waits for TREADY stays valid until the reset is asserted, because the reset task moves
     // the epoch on half a cycle earlier.
     // WINDOWED LINE
-    // Line bytes of a beat: its payload in whole words, and a header word or a mark's two
-    // words on a packet start.
-    function int line_bytes(lve_packet packet, int beat);
-      int bytes = 8 * ((popcount(packet.keep[beat]) + 7) / 8);
-      if (beat == 0) bytes += packet.mark ? 16 : 8;
-      return bytes;
-    endfunction
 
     // Excess of every window that ends in the cycle before this one, floored at zero
     function longint line_level();
@@ -645,7 +652,7 @@ package lve_tb_pkg;
 
     task send(lve_packet packet);
       if (epoch != env.epoch) return;
-      while ((env.gate[port] || !env.live) && epoch == env.epoch) @(posedge vif.clk);
+      while ((env.gate[port] || stall || !env.live) && epoch == env.epoch) @(posedge vif.clk);
       if (packet.mark) repeat (mark_gap) @(posedge vif.clk);
       if (beat_bytes == 16 && pace == PACE_LINE && !full_rate) begin
         send_windowed(packet);
@@ -677,7 +684,8 @@ package lve_tb_pkg;
       for (int beat = 0; beat < beats && epoch == env.epoch; beat++) begin
         if (beat == 0)
           while (lve_log::now() < last_start + 1 && epoch == env.epoch) @(posedge vif.clk);
-        line_wait(line_bytes(packet, beat), dense || (tail && beat >= beats - 2));
+        line_wait(line_bytes(packet.keep[beat], beat == 0, packet.mark),
+                  dense || (tail && beat >= beats - 2));
         if (epoch != env.epoch) break;
         if (beat == 0) env.sent[2 * port + dir].push_back(packet);
         drive_beat(packet, beat);
@@ -871,13 +879,15 @@ package lve_tb_pkg;
       int offset = 0;
       int made = 0;
       int word_cycles = pace == PACE_LINE ? 4 : 1;
+      int beat_cycles = word_cycles * beat_bytes / 8;
       while (running && epoch == env.epoch && offset < env.frame_length[dir] &&
              (fragments_per_frame == 0 || made < fragments_per_frame)) begin
         int length = pick_length(env.frame_length[dir] - offset);
         int port_id = env.pick_pid(port, -1, clear_percent, bcast_percent);
         if (length < 1) break;
         if (fragments_per_frame == 0 &&
-            lve_log::now() + ((length + 7) / 8 + 4) * word_cycles >= frame_end)
+            lve_log::now() + ((length + beat_bytes - 1) / beat_bytes) * beat_cycles +
+            4 * word_cycles >= frame_end)
           break;
         // A fault waiting for a fragment goes to one of this ONU's own, so that its class
         // comes first.
@@ -959,10 +969,18 @@ package lve_tb_pkg;
         end
         if (bursts) send(burst_mark(offset, window, onu));
         foreach (lengths[index]) begin
+          int length = lengths[index];
           int port_id = bursts ? env.pick_pid(port, onu, clear_percent, 0) :
                                  env.pick_pid(port, -1, clear_percent, bcast_percent);
-          fragment(port_id, offset + 8, lengths[index], count, key_index_for(port_id, count));
-          offset += 8 + 8 * ((lengths[index] + 7) / 8);
+          bit surge = !bursts && surge_length > 0 && offset + 8 + surge_length <= frame_length;
+          if (surge) begin
+            length = surge_length;
+            surge_length = 0;
+            full_rate = 1'b1;
+          end
+          fragment(port_id, offset + 8, length, count, key_index_for(port_id, count));
+          full_rate = 1'b0;
+          offset += 8 + 8 * ((length + 7) / 8);
         end
         if (bursts && gap_words_max > 0) begin
           int gap = $urandom_range(gap_words_max);
@@ -970,6 +988,31 @@ package lve_tb_pkg;
           repeat (gap) next_slot();
           offset += 8 * gap;
         end
+      end
+    endtask
+
+    // Fragments at the limits of a frame of the longest length: a short one at offset 0, one
+    // across 2^18, one of 16,383 bytes that ends in the frame's second last word, and one of
+    // 8 bytes in its last word. On a burst line each fragment has a burst of its own, and every
+    // second frame holds them all in one burst over the whole frame.
+    task limit_frame(longint unsigned count);
+      int frame_length = env.frame_length[dir];
+      int offsets[4] = '{0, 262136, frame_length - 16392, frame_length - 8};
+      int lengths[4] = '{$urandom_range(300, 1), 64, 16383, 8};
+      int onu = env.pick_onu(port);
+      bit whole = bursts && count % 2 == 1;
+      if (whole) send(burst_mark(0, frame_length, onu));
+      foreach (offsets[index]) begin
+        int port_id;
+        if (!running || epoch != env.epoch) break;
+        if (bursts) begin
+          if (!whole) send(burst_mark(offsets[index], 8 * ((lengths[index] + 7) / 8), onu));
+          port_id = env.pick_pid(port, onu, clear_percent, 0);
+        end else begin
+          port_id = env.pick_pid(port, -1, clear_percent, bcast_percent);
+        end
+        fragment(port_id, offsets[index], lengths[index], count, key_index_for(port_id, count));
+        if (index == 3 && epoch == env.epoch) limit_fragments++;
       end
     endtask
 
@@ -1224,7 +1267,8 @@ package lve_tb_pkg;
         end
         frame_count = count + 1;
         frame_start(count);
-        if (back_to_back && pace == PACE_LINE) line_frame(count);
+        if (limit_frames) limit_frame(count);
+        else if (back_to_back && pace == PACE_LINE) line_frame(count);
         else if (!bursts) plain_frame(count, frame_end);
         else if (burst_fault_percent > 0) burst_frame(count, frame_end);
         else us_frame(count, frame_end);
@@ -1758,6 +1802,11 @@ package lve_tb_pkg;
     longint unsigned      meter_fragments[PD_COUNT];
     longint unsigned      meter_crypt[PD_COUNT];  // beats the model encrypts or decrypts
     longint unsigned      meter_marks[PD_COUNT];
+    longint unsigned      meter_last[PD_COUNT];   // cycle of the last metered beat
+    longint unsigned      meter_line[PD_COUNT];   // line bytes in, marks and headers included
+    longint unsigned      meter_out_from[PD_COUNT];
+    longint unsigned      meter_out_last[PD_COUNT];
+    longint unsigned      meter_out_line[PD_COUNT];  // line bytes out
     longint unsigned      dropped_by_class[PD_COUNT][16];
     longint unsigned      ready_low[MAX_PORTS];   // transmit input TREADY low
     longint unsigned      ready_stalls[MAX_PORTS];  // transmit input TVALID with TREADY low
@@ -1795,6 +1844,11 @@ package lve_tb_pkg;
         meter_fragments[pd] = 0;
         meter_crypt[pd] = 0;
         meter_marks[pd] = 0;
+        meter_last[pd] = 0;
+        meter_line[pd] = 0;
+        meter_out_from[pd] = 0;
+        meter_out_last[pd] = 0;
+        meter_out_line[pd] = 0;
         foreach (dropped_by_class[pd][cls]) dropped_by_class[pd][cls] = 0;
       end
       for (int port = 0; port < MAX_PORTS; port++) begin
@@ -1920,6 +1974,8 @@ package lve_tb_pkg;
         if (frame_marks_in[pd] == 2) meter_from[pd] = cycle;
       end
       if (metering && frame_marks_in[pd] >= 2) begin
+        meter_last[pd] = cycle;
+        meter_line[pd] += line_bytes(keep, start, start && keep == 0 && last);
         if (flags & BEAT_MARK) begin
           meter_marks[pd]++;
         end else begin
@@ -2050,6 +2106,11 @@ package lve_tb_pkg;
       end
       if (item.flags & BEAT_MARK) frames_out[pd]++;
       output_beats[pd]++;
+      if (metering && frame_marks_in[pd] >= 2 && item.t >= meter_from[pd]) begin
+        if (meter_out_from[pd] == 0) meter_out_from[pd] = cycle;
+        meter_out_last[pd] = cycle;
+        meter_out_line[pd] += line_bytes(keep, item.beat == 0, (item.flags & BEAT_MARK) != 0);
+      end
     endfunction
 
     function void take_output(int port, int dir, bit valid, bit ready, logic [DATA_W-1:0] data,

@@ -850,6 +850,11 @@ package lve_tb_tests_pkg;
         snapshot_after_first_frames();
       join_none
       stop_cycle = lve_log::now() + cycles;
+      if (env.beat_bytes == 16) begin
+        fork
+          stretches(stop_cycle);
+        join_none
+      end
       if (env.backdoor) force_repairs(stop_cycle, 8, 500);
       while (lve_log::now() < stop_cycle) wait_cycles(1);
       env.scoreboard.metering = 1'b0;
@@ -858,7 +863,68 @@ package lve_tb_tests_pkg;
       finish();
       report_pipelines();
       report_line();
+      if (env.beat_bytes == 16) report_stretches();
     endtask
+
+    // 16-BYTE BEATS
+    // Stretches of three kinds: after an idle gap every transmit input starts a long fragment
+    // at a beat a cycle, every receive input carries 8-byte fragments at the densest spacing
+    // of its contract, or long fragments whose tails are realigned.
+    int stretch_kinds[3];
+
+    task stretches(longint unsigned stop);
+      while (lve_log::now() + 6000 < stop) begin
+        int kind = $urandom_range(2);
+        wait_cycles($urandom_range(3000, 1000));
+        for (int pd = 0; pd < 2 * env.ports; pd++) begin
+          lve_framer framer = env.framers[pd];
+          if (framer.transmit && kind == 0) framer.stall = 1'b1;
+          if (!framer.transmit && kind == 1) begin
+            framer.min_length = 8;
+            framer.max_length = 8;
+            framer.dense = 1'b1;
+          end
+          if (!framer.transmit && kind == 2) begin
+            framer.min_length = 600;
+            framer.max_length = 1500;
+            framer.tail_percent = 100;
+          end
+        end
+        if (kind == 0) begin
+          wait_cycles(200);
+          for (int pd = env.tx_dir; pd < 2 * env.ports; pd += 2) begin
+            env.framers[pd].surge_length = $urandom_range(4096, 1024);
+            env.framers[pd].stall = 1'b0;
+          end
+        end else begin
+          wait_cycles(2500);
+          for (int pd = env.rx_dir; pd < 2 * env.ports; pd += 2) begin
+            env.framers[pd].min_length = 16;
+            env.framers[pd].max_length = 16;
+            env.framers[pd].dense = 1'b0;
+            env.framers[pd].tail_percent = 0;
+          end
+        end
+        stretch_kinds[kind]++;
+      end
+    endtask
+
+    function void report_stretches();
+      lve_log::note($sformatf("stretches: %0d transmit surges after an idle gap, %0d of dense 8-byte receive fragments, %0d of realigned tails",
+                              stretch_kinds[0], stretch_kinds[1], stretch_kinds[2]));
+      if (cycles >= 100000)
+        foreach (stretch_kinds[kind])
+          lve_log::check(stretch_kinds[kind] > 0, $sformatf("stretches of kind %0d", kind), "some",
+                         "none");
+    endfunction
+
+    // Share of the line rate of line bytes over a window, the 8-byte line in words
+    function real line_share(longint unsigned bytes, longint unsigned window);
+      if (window == 0) return 0.0;
+      if (env.beat_bytes == 16)
+        return 100.0 * 64.0 * bytes / (real'(lve_framer::LINE_RATE) * window);
+      return 100.0 * (bytes / 8) * lve_framer::LINE_WORD / (10000.0 * window);
+    endfunction
 
     task report_pipelines();
       longint unsigned end_cycles, blocks, deadline, total_blocks = 0;
@@ -902,7 +968,10 @@ package lve_tb_tests_pkg;
         longint unsigned window = stop_cycle - env.scoreboard.meter_from[pd];
         longint unsigned beats = env.scoreboard.meter_beats[pd];
         longint unsigned words = beats + env.scoreboard.meter_fragments[pd];
-        real rate = window ? 100.0 * words * lve_framer::LINE_WORD / (10000.0 * window) : 0.0;
+        real rate = env.beat_bytes == 16 ? line_share(env.scoreboard.meter_line[pd], window) :
+                                           line_share(8 * words, window);
+        real carried = line_share(env.scoreboard.meter_out_line[pd],
+                                  env.scoreboard.meter_out_last[pd] - env.scoreboard.meter_out_from[pd]);
         longint unsigned bytes, deadline_frags, contract_frags;
         string drops = "";
 
@@ -911,6 +980,7 @@ package lve_tb_tests_pkg;
             drops = {drops, $sformatf(" %0d in class %0d", env.scoreboard.dropped_by_class[pd][cls], cls)};
         lve_log::note($sformatf("%s: %0d beats offered in %0d cycles, %0.1f%% of line rate",
                                 name, beats, window, rate));
+        lve_log::note($sformatf("%s: output carries %0.1f%% of line rate", name, carried));
         lve_log::note($sformatf("%s: %0d fragments, %0d beats encrypted, %0d marks", name,
                                 env.scoreboard.meter_fragments[pd], env.scoreboard.meter_crypt[pd],
                                 env.scoreboard.meter_marks[pd]));
@@ -931,11 +1001,13 @@ package lve_tb_tests_pkg;
           lve_log::check_value($sformatf("%s beats out and dropped", name),
                                env.scoreboard.input_beats[pd],
                                env.scoreboard.output_beats[pd] + env.scoreboard.dropped_beats[pd]);
-          lve_log::check(env.scoreboard.meter_from[pd] != 0 &&
-                         100 * words * lve_framer::LINE_WORD >= 95 * 10000 * window,
+          lve_log::check(env.scoreboard.meter_from[pd] != 0 && rate >= 95.0,
                          $sformatf("%s offered rate after the first frame", name),
                          "at least 95% of line rate", $sformatf("%0.1f%%", rate));
         end else begin
+          if (env.beat_bytes == 16)
+            lve_log::check(carried >= 95.0, $sformatf("%s output rate after the first frame", name),
+                           "at least 95% of line rate", $sformatf("%0.1f%%", carried));
           lve_log::note($sformatf("%s: TREADY low in %0d cycles, %0d of them with TVALID", name,
                                   env.scoreboard.ready_low[port], env.scoreboard.ready_stalls[port]));
           if (env.framers[pd].stretch_percent > 0) begin
@@ -1138,7 +1210,7 @@ package lve_tb_tests_pkg;
 
     virtual task body();
       env.frame_cycles = 2100;
-      env.frame_length[env.tx_dir] = 16384;
+      env.frame_length[env.tx_dir] = env.beat_bytes == 16 ? 65536 : 16384;
       env.frame_length[env.rx_dir] = 2048;
       bring_up(0);
       set_framers(PACE_FULL, 1024, 1024, 0, 0);
@@ -2526,6 +2598,234 @@ package lve_tb_tests_pkg;
     endtask
   endclass
 
+  // FRAMES OF THE LONGEST LENGTH
+  class lve_test_max_frame extends lve_test;
+    longint unsigned earlier[PD_COUNT][16];
+
+    function new(lve_env env);
+      super.new(env);
+      cycles = 4;  // frames per phase
+      cycle_limit = 64'd2_000_000;
+    endfunction
+
+    function void snapshot();
+      for (int pd = 0; pd < 2 * env.ports; pd++)
+        for (int cls = 0; cls < lve_reg("CLASSES"); cls++) begin
+          longint unsigned bytes;
+          lve_model_counter(pd / 2, pd % 2, cls, earlier[pd][cls], bytes);
+        end
+    endfunction
+
+    function longint unsigned grown(int pd, int cls);
+      longint unsigned frags, bytes;
+      lve_model_counter(pd / 2, pd % 2, cls, frags, bytes);
+      return frags - earlier[pd][cls];
+    endfunction
+
+    task wait_frames(int frames);
+      for (int pd = 0; pd < 2 * env.ports; pd++) begin
+        longint unsigned target = env.framers[pd].frame_count + frames;
+        while (env.framers[pd].frame_count < target) wait_cycles(16);
+      end
+    endtask
+
+    virtual task body();
+      int reuse = lve_reg("CLASS_REUSE");
+      int descriptor = lve_reg("CLASS_DESCRIPTOR");
+      int sent[PD_COUNT];
+      env.frame_length = '{MAX_FRAME_LEN, MAX_FRAME_LEN};
+      env.frame_cycles = env.beat_bytes == 16 ? 4000 : 9000;
+      bring_up(0);
+      set_framers(PACE_FULL, 1, 300, 0, 20);
+      for (int pd = 0; pd < 2 * env.ports; pd++) begin
+        env.framers[pd].limit_frames = 1'b1;
+        env.framers[pd].idle_percent = 0;
+      end
+      set_sinks(SINK_RANDOM, 85);
+      env.start_traffic();
+      wait_all_confirmed();
+      wait_frames(1);
+
+      // every fragment at the limits passes
+      snapshot();
+      for (int pd = 0; pd < 2 * env.ports; pd++) sent[pd] = env.framers[pd].limit_fragments;
+      wait_frames(int'(cycles));
+      for (int pd = 0; pd < 2 * env.ports; pd++) begin
+        string name = $sformatf("port %0d %s", pd / 2, pd % 2 ? "US" : "DS");
+        lve_log::check(env.framers[pd].limit_fragments > sent[pd],
+                       {name, " 8-byte fragments at offset 524,272"}, "some", "none");
+        lve_log::check(grown(pd, 0) >= 4 * cycles, {name, " clean fragments at the limits"},
+                       $sformatf("at least %0d", 4 * cycles), $sformatf("%0d", grown(pd, 0)));
+        for (int cls = 1; cls < lve_reg("CLASSES"); cls++)
+          lve_log::check_value($sformatf("%s fragments in class %0d at the limits", name, cls), 0,
+                               grown(pd, cls));
+      end
+
+      // a replay of the last frames, whose marks stand at index 65,535, is refused
+      snapshot();
+      for (int pd = 0; pd < 2 * env.ports; pd++) env.framers[pd].faults.push_back(FAULT_RESTART);
+      wait_frames(3);
+      for (int pd = 0; pd < 2 * env.ports; pd++)
+        lve_log::check(grown(pd, reuse) > 0,
+                       $sformatf("port %0d %s replayed frames", pd / 2, pd % 2 ? "US" : "DS"),
+                       "reuse errors", "none");
+
+      // an offset past the end of the longest frame
+      snapshot();
+      for (int pd = 0; pd < 2 * env.ports; pd++) begin
+        env.framers[pd].probes = 1'b0;
+        env.framers[pd].faults.push_back(FAULT_DESC_FRAME);
+      end
+      wait_frames(2);
+      for (int pd = 0; pd < 2 * env.ports; pd++)
+        lve_log::check(grown(pd, descriptor) > 0,
+                       $sformatf("port %0d %s fragment past the frame", pd / 2, pd % 2 ? "US" : "DS"),
+                       "descriptor errors", "none");
+      finish();
+    endtask
+  endclass
+
+  // DENSE RECEIVE FRAGMENTS
+  // Every receive input carries 8-byte fragments back to back at the densest spacing its line
+  // contract allows, beside transmit traffic, and no fragment may break the contract.
+  class lve_test_rx_dense extends lve_test;
+    function new(lve_env env);
+      super.new(env);
+      cycles = 12000;
+    endfunction
+
+    virtual task body();
+      int contract = lve_reg("CLASS_CONTRACT");
+      int deadline = lve_reg("CLASS_DEADLINE");
+      env.frame_length = '{16384, 16384};
+      env.frame_cycles = 4000;
+      bring_up(0);
+      set_framers(PACE_FULL, 8, 8, 0, 10);
+      for (int pd = 0; pd < 2 * env.ports; pd++) begin
+        lve_framer framer = env.framers[pd];
+        if (framer.transmit) begin
+          framer.min_length = 16;
+          framer.max_length = 400;
+          framer.idle_percent = 0;
+        end else begin
+          framer.back_to_back = 1'b1;
+          framer.dense = 1'b1;
+          framer.bcast_percent = 0;
+        end
+      end
+      set_sinks(SINK_READY, 100);
+      env.scoreboard.metering = 1'b1;
+      env.start_traffic();
+      wait_cycles(cycles);
+      env.scoreboard.metering = 1'b0;
+      finish();
+      for (int port = 0; port < env.ports; port++) begin
+        int pd = 2 * port + env.rx_dir;
+        string name = $sformatf("port %0d %s", port, pd % 2 ? "US" : "DS");
+        longint unsigned frags, bytes;
+        longint unsigned window = env.scoreboard.meter_last[pd] - env.scoreboard.meter_from[pd];
+        longint unsigned fragments = env.scoreboard.meter_fragments[pd];
+        env.read_counter(port, env.rx_dir, contract, frags, bytes);
+        lve_log::check_value({name, " contract fragments"}, 0, frags);
+        env.read_counter(port, env.rx_dir, deadline, frags, bytes);
+        lve_log::check_value({name, " deadline fragments"}, 0, frags);
+        lve_log::check(fragments > 100, {name, " 8-byte fragments after the first frame"},
+                       "over 100", $sformatf("%0d", fragments));
+        lve_log::note($sformatf("%s: %0d fragments in %0d cycles, one every %0.2f cycles", name,
+                                fragments, window, fragments ? real'(window) / fragments : 0.0));
+      end
+    endtask
+  endclass
+
+  // WORST MERGE SEQUENCE
+  // Port 0 transmits long encrypted fragments at a beat a cycle while its receive input carries
+  // 8-byte fragments at the densest legal spacing. Single flips in the rows that the traffic
+  // reads force repairs, and commands to port 0 follow each other without a pause, so that a
+  // repair, an aged command and its bubble and receive ops meet a waiting transmit op.
+  class lve_test_merge_worst extends lve_test;
+    int commands_issued;
+
+    function new(lve_env env);
+      super.new(env);
+      cycles = 16000;
+    endfunction
+
+    task commands(int spare[$], longint unsigned stop);
+      int result;
+      while (lve_log::now() < stop) begin
+        lock();
+        env.command(lve_reg("OP_READ"), 0, spare[$urandom_range(spare.size() - 1)], 0, '0, 0,
+                    result, lve_reg("RES_OK"), 1'b0);
+        unlock();
+        commands_issued++;
+      end
+    endtask
+
+    task repairs(longint unsigned stop);
+      while (lve_log::now() + 400 < stop) begin
+        repeat (4) begin
+          int context_index = $urandom_range(env.onus_used);
+          int row;
+          if (context_index == env.onus_used) context_index = BCAST_CONTEXT;
+          row = row_of(context_index, ds_slot(0, context_index));
+          if (row_clean(0, row) && row_valid(0, row)) flip_one(0, row, $urandom_range(1), 1'b0);
+          wait_cycles($urandom_range(60, 20));
+        end
+        lock();
+        env.ecc_settle(64'b1);
+        unlock();
+      end
+    endtask
+
+    virtual task body();
+      int spare[$];
+      int result;
+      longint unsigned stop, deadline, contract;
+      lve_framer tx = env.framers[env.tx_dir];
+      lve_framer rx = env.framers[env.rx_dir];
+      env.frame_length = '{65536, 65536};
+      env.frame_cycles = 3000;
+      bring_up(0);
+      for (int index = 0; index < 4; index++) begin
+        int port_id = env.unknown_pid(0);
+        env.command(lve_reg("OP_INSERT"), 0, port_id, lve_reg_entry(0, 0, 1, 0), '0, 0, result,
+                    lve_reg("RES_OK"));
+        env.shadow[0][port_id] = '{0, 1'b0, 1'b1};
+        spare.push_back(port_id);
+      end
+      env.ecc_control(1'b1, 1);
+      set_framers(PACE_FULL, 1, 300, 5, 20);
+      tx.min_length = 1024;
+      tx.max_length = 2048;
+      tx.long_percent = 0;
+      tx.clear_percent = 0;
+      tx.bcast_percent = 0;
+      tx.idle_percent = 0;
+      tx.max_window = 16384;
+      rx.min_length = 8;
+      rx.max_length = 8;
+      rx.back_to_back = 1'b1;
+      rx.dense = 1'b1;
+      set_sinks(SINK_READY, 100);
+      env.start_traffic();
+      wait_all_confirmed();
+      stop = lve_log::now() + cycles;
+      fork
+        commands(spare, stop);
+        if (env.backdoor) repairs(stop);
+      join
+      finish();
+      class_total(lve_reg("CLASS_DEADLINE"), deadline);
+      class_total(lve_reg("CLASS_CONTRACT"), contract);
+      lve_log::check_value("deadline fragments", 0, deadline);
+      lve_log::check_value("contract fragments", 0, contract);
+      lve_log::check(commands_issued > 50, "commands to port 0 under traffic", "over 50",
+                     $sformatf("%0d", commands_issued));
+      lve_log::note($sformatf("%0d commands to port 0, %0d held transmit beats", commands_issued,
+                              env.scoreboard.held_beats));
+    endtask
+  endclass
+
   function automatic lve_test lve_test_factory(string name, lve_env env);
     lve_test_smoke        smoke;
     lve_test_random       random;
@@ -2550,6 +2850,9 @@ package lve_tb_tests_pkg;
     lve_test_ecc_idle_load ecc_idle_load;
     lve_test_ecc_scrub_rate ecc_scrub_rate;
     lve_test_bcast_rekeys bcast_rekeys;
+    lve_test_max_frame    max_frame;
+    lve_test_rx_dense     rx_dense;
+    lve_test_merge_worst  merge_worst;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -2642,6 +2945,18 @@ package lve_tb_tests_pkg;
       "bcast_rekeys": begin
         bcast_rekeys = new(env);
         return bcast_rekeys;
+      end
+      "max_frame": begin
+        max_frame = new(env);
+        return max_frame;
+      end
+      "rx_dense": begin
+        rx_dense = new(env);
+        return rx_dense;
+      end
+      "merge_worst": begin
+        merge_worst = new(env);
+        return merge_worst;
       end
       default: return null;
     endcase
