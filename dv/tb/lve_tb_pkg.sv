@@ -113,6 +113,14 @@ package lve_tb_pkg;
   import "DPI-C" function int lve_reg_ecc_last_uncorrectable(input int word);
   import "DPI-C" function int lve_reg_ecc_last_source(input int word);
 
+  // The 25G build cut to one port and two pipelines, for the coverage build in Verilator. Every
+  // other field keeps its 25G value.
+  function automatic lve_cfg_t cfg_25g_coverage();
+    cfg_25g_coverage = LVE_CFG_25G;
+    cfg_25g_coverage.ports = 1;
+    cfg_25g_coverage.pipelines = 2;
+  endfunction
+
   // BEAT FLAGS OF THE MODEL
   localparam int BEAT_EMIT = 1 << 0;
   localparam int BEAT_START = 1 << 1;
@@ -1765,6 +1773,7 @@ package lve_tb_pkg;
     longint unsigned      latency_min = '1;
     longint unsigned      latency_max;
     longint unsigned      latency_beats;
+    longint unsigned      latency_dir_beats[2];  // unheld beats by line direction
     longint unsigned      held_beats;
     bit [64:0]            keystream_blocks[longint unsigned];  // first half to {paired, second half}
     bit                   keystream_spill[bit [127:0]];  // blocks whose first half came before
@@ -2148,6 +2157,7 @@ package lve_tb_pkg;
         if (latency < latency_min) latency_min = latency;
         if (latency > latency_max) latency_max = latency;
         latency_beats++;
+        latency_dir_beats[dir]++;
         env.progress = cycle;
         compare(port, dir, item, data, keep, last, user, cycle);
       end else if (cycle >= eligible && !expected[pd][0].late) begin
@@ -2234,6 +2244,7 @@ package lve_tb_pkg;
           if (latency < latency_min) latency_min = latency;
           if (latency > latency_max) latency_max = latency;
           latency_beats++;
+          latency_dir_beats[dir]++;
         end else begin
           held_beats++;
         end

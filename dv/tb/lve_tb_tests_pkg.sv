@@ -433,6 +433,10 @@ package lve_tb_tests_pkg;
       finish();
       lve_log::check(env.scoreboard.latency_beats > 1000, "latency sample", "over 1000 beats",
                      $sformatf("%0d", env.scoreboard.latency_beats));
+      for (int dir = 0; dir < 2; dir++)
+        lve_log::check(env.scoreboard.latency_dir_beats[dir] > 200,
+                       $sformatf("latency sample on %s", dir ? "US" : "DS"), "over 200 beats",
+                       $sformatf("%0d", env.scoreboard.latency_dir_beats[dir]));
       lve_log::check_value("held beats without backpressure", 0, env.scoreboard.held_beats);
       lve_log::check(env.scoreboard.latency_min == env.latency &&
                      env.scoreboard.latency_max == env.latency, "latency of unheld beats",
@@ -2601,10 +2605,10 @@ package lve_tb_tests_pkg;
   // FRAMES OF THE LONGEST LENGTH
   class lve_test_max_frame extends lve_test;
     longint unsigned earlier[PD_COUNT][16];
+    int              frames = 4;  // clean frames at the limits
 
     function new(lve_env env);
       super.new(env);
-      cycles = 4;  // frames per phase
       cycle_limit = 64'd2_000_000;
     endfunction
 
@@ -2649,13 +2653,13 @@ package lve_tb_tests_pkg;
       // every fragment at the limits passes
       snapshot();
       for (int pd = 0; pd < 2 * env.ports; pd++) sent[pd] = env.framers[pd].limit_fragments;
-      wait_frames(int'(cycles));
+      wait_frames(frames);
       for (int pd = 0; pd < 2 * env.ports; pd++) begin
         string name = $sformatf("port %0d %s", pd / 2, pd % 2 ? "US" : "DS");
         lve_log::check(env.framers[pd].limit_fragments > sent[pd],
                        {name, " 8-byte fragments at offset 524,272"}, "some", "none");
-        lve_log::check(grown(pd, 0) >= 4 * cycles, {name, " clean fragments at the limits"},
-                       $sformatf("at least %0d", 4 * cycles), $sformatf("%0d", grown(pd, 0)));
+        lve_log::check(grown(pd, 0) >= 4 * frames, {name, " clean fragments at the limits"},
+                       $sformatf("at least %0d", 4 * frames), $sformatf("%0d", grown(pd, 0)));
         for (int cls = 1; cls < lve_reg("CLASSES"); cls++)
           lve_log::check_value($sformatf("%s fragments in class %0d at the limits", name, cls), 0,
                                grown(pd, cls));

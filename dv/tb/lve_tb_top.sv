@@ -11,7 +11,11 @@ module lve_tb_top;
 `elsif LVE_CFG_LAYOUT
   localparam lve_cfg_t CFG = LVE_CFG_LAYOUT;
 `elsif LVE_CFG_25G
+`ifdef LVE_TB_25G_COVERAGE
+  localparam lve_cfg_t CFG = cfg_25g_coverage();
+`else
   localparam lve_cfg_t CFG = LVE_CFG_25G;
+`endif
 `else
   localparam lve_cfg_t CFG = LVE_CFG_DEFAULT;
 `endif
@@ -61,7 +65,9 @@ module lve_tb_top;
 `elsif LVE_CFG_ONU
   lve_top_onu dut (
 `elsif LVE_CFG_25G
-  lve_top_25g dut (
+  lve_top_25g #(
+    .CFG(CFG)
+  ) dut (
 `else
   lve_top #(
     .CFG(CFG)

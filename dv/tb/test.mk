@@ -135,21 +135,26 @@ top_smoke_errors_SIM_ONLY := yes
 # the port and pipeline arbitration, at a fraction of the default build's
 # compile time. CI runs the top-level tests in both, each at the first of its
 # seeds, and merges their coverage. A test joins a build by its name in
-# TB_COVERAGE_smoke, TB_COVERAGE_layout or TB_COVERAGE_onu. The ONU build is as
-# small as the smoke build and holds a transmit direction with bursts.
+# TB_COVERAGE_smoke, TB_COVERAGE_layout, TB_COVERAGE_onu or TB_COVERAGE_25g. The
+# ONU build is as small as the smoke build and holds a transmit direction with
+# bursts. The 25G build is cut to one port and two pipelines for its coverage
+# build, which keeps every unit of 16-byte beats and the 25G storage sizes at
+# about a third of the shipped build's compile time.
 TB_COVERAGE_DIR := $(BUILD)/coverage/top
 TB_COVERAGE_PLUSARGS := +CYCLES=20000
 TB_COVERAGE_smoke := smoke random errors reset backpressure latency load contract lost_mark recovery \
-	us_drop table_full bursts ecc_flips ecc_poison bcast_rekeys
+	us_drop table_full bursts ecc_flips ecc_poison bcast_rekeys max_frame
 TB_COVERAGE_layout := random latency backpressure errors reset load hold_short commands throughput \
 	contract lost_mark recovery us_drop bursts ecc_flips ecc_poison ecc_zeroize ecc_repair \
-	ecc_idle_load ecc_scrub_rate bcast_rekeys
+	ecc_idle_load ecc_scrub_rate bcast_rekeys max_frame rx_dense merge_worst
 TB_COVERAGE_onu := $(TB_ONU_TESTS)
 TB_COVERAGE_25g := random errors us_drop bursts backpressure ecc_flips load reset latency throughput \
 	max_frame rx_dense merge_worst
 
+TB_COVERAGE_OPTIONS_25g := +define+LVE_TB_25G_COVERAGE
+
 $(TB_BUILD)/coverage-%/Vtb: $(TB_SOURCES) $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
-	$(call TB_VERILATE,$*,--coverage-line --coverage-user)
+	$(call TB_VERILATE,$*,--coverage-line --coverage-user $(TB_COVERAGE_OPTIONS_$*))
 
 # A run passes only if it exits 0, ends with a line of passes and no failure,
 # and leaves its coverage data.
