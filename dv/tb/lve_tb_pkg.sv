@@ -579,6 +579,7 @@ package lve_tb_pkg;
     // Line of 16-byte beats, in 64ths of a byte: 25 Gb/s at 533 MHz, and the slack of a window
     localparam longint LINE_RATE = 375;
     localparam longint LINE_SLACK = 2048;
+    localparam int TAIL_PERCENT = 25;  // receive fragments of 16-byte beats with a realigned tail
 
     function new(lve_env env, virtual lve_stream_if vif, int port, int dir);
       this.env  = env;
@@ -588,6 +589,7 @@ package lve_tb_pkg;
       transmit = dir == env.tx_dir;
       bursts = dir == 1;
       beat_bytes = env.beat_bytes;
+      if (beat_bytes == 16 && !transmit) tail_percent = TAIL_PERCENT;
     endfunction
 
     function void clear_bus();

@@ -906,7 +906,7 @@ package lve_tb_tests_pkg;
             env.framers[pd].min_length = 16;
             env.framers[pd].max_length = 16;
             env.framers[pd].dense = 1'b0;
-            env.framers[pd].tail_percent = 0;
+            env.framers[pd].tail_percent = lve_framer::TAIL_PERCENT;
           end
         end
         stretch_kinds[kind]++;

@@ -13,7 +13,7 @@ TB_MODEL_SRCS := dv/model/lve_model.c dv/model/lve_regs_dpi.c
 TB_MODEL_HEADERS := dv/model/lve_model.h include/lve_regs.h
 TB_MODEL_CFLAGS := -O2 -Wall -Iinclude -Idv/model
 TB_MODEL := $(TB_BUILD)/lve_model.so
-TB_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.f rtl/*.sv rtl/*.f rtl/macros/*.sv)
+TB_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.f dv/tb/*.vlt rtl/*.sv rtl/*.f rtl/macros/*.sv)
 
 TB_SEEDS_smoke := 1 2
 TB_SEEDS_random := 1 2
@@ -137,9 +137,10 @@ top_smoke_errors_SIM_ONLY := yes
 # seeds, and merges their coverage. A test joins a build by its name in
 # TB_COVERAGE_smoke, TB_COVERAGE_layout, TB_COVERAGE_onu or TB_COVERAGE_25g. The
 # ONU build is as small as the smoke build and holds a transmit direction with
-# bursts. The 25G build is cut to one port and two pipelines for its coverage
-# build, which keeps every unit of 16-byte beats and the 25G storage sizes at
-# about a third of the shipped build's compile time.
+# bursts. The 25G coverage build is the 25G configuration cut to one port and
+# two pipelines, with the AES pipeline left out of the coverage data, because
+# the AES pipeline of five instances alone is over 80 MB of C++. It keeps every
+# unit of 16-byte beats and the 25G storage sizes.
 TB_COVERAGE_DIR := $(BUILD)/coverage/top
 TB_COVERAGE_PLUSARGS := +CYCLES=20000
 TB_COVERAGE_smoke := smoke random errors reset backpressure latency load contract lost_mark recovery \
@@ -151,7 +152,7 @@ TB_COVERAGE_onu := $(TB_ONU_TESTS)
 TB_COVERAGE_25g := random errors us_drop bursts backpressure ecc_flips load reset latency throughput \
 	max_frame rx_dense merge_worst
 
-TB_COVERAGE_OPTIONS_25g := +define+LVE_TB_25G_COVERAGE
+TB_COVERAGE_OPTIONS_25g := +define+LVE_TB_25G_COVERAGE dv/tb/coverage_25g.vlt
 
 $(TB_BUILD)/coverage-%/Vtb: $(TB_SOURCES) $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
 	$(call TB_VERILATE,$*,--coverage-line --coverage-user $(TB_COVERAGE_OPTIONS_$*))
