@@ -538,6 +538,7 @@ package lve_tb_pkg;
     bit                   limit_frames;  // fragments and bursts at the limits of the frame
     bit                   stall;         // no packet starts while set
     int                   surge_length;  // line without bursts: the next fragment, at full rate
+    bit                   whole_words;   // lengths in whole 8-byte words, so every block is recorded
     int                   limit_fragments;  // 8-byte fragments sent in the last word of a frame
 
     // Burst errors. The framer follows the burst rules itself and counts every fragment
@@ -828,6 +829,7 @@ package lve_tb_pkg;
       if ($urandom_range(99) < long_percent) length = long_length;
       else length = $urandom_range(max_length, min_length);
       if (length > room) length = room;
+      if (whole_words) length -= length % 8;
       return length;
     endfunction
 

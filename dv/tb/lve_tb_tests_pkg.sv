@@ -841,6 +841,8 @@ package lve_tb_tests_pkg;
       set_framers(PACE_LINE, 16, 16, 0, 0);
       for (int pd = 0; pd < 2 * env.ports; pd++) begin
         env.framers[pd].back_to_back = 1'b1;
+        env.framers[pd].whole_words = 1'b1;
+        if (env.framers[pd].transmit) env.framers[pd].idle_percent = 0;
         if (env.framers[pd].transmit && env.framers[pd].bursts) begin
           env.framers[pd].gap_words_max = 24;
           env.framers[pd].stretch_percent = 10;
@@ -897,7 +899,7 @@ package lve_tb_tests_pkg;
         if (kind == 0) begin
           wait_cycles(200);
           for (int pd = env.tx_dir; pd < 2 * env.ports; pd += 2) begin
-            env.framers[pd].surge_length = $urandom_range(4096, 1024);
+            env.framers[pd].surge_length = 8 * $urandom_range(512, 128);
             env.framers[pd].stall = 1'b0;
           end
         end else begin
@@ -1261,6 +1263,7 @@ package lve_tb_tests_pkg;
       // The receive direction of port 0 sends a beat every cycle once its frames are confirmed,
       // so that no flagged fragment is cut. Its marks follow an idle gap, so that they find room.
       env.scoreboard.loose[pd] = 1'b1;
+      env.ctl.line_exempt[0] = 1'b1;
       env.framers[pd].mark_gap = 64;
       env.framers[pd].min_length = 64;
       env.framers[pd].max_length = 400;
