@@ -620,11 +620,7 @@ package lve_tb_pkg;
       slot_time += LINE_WORD;
     endfunction
 
-    // Returns once the beat has been taken, or when a reset has cut the packet. A beat that
-    // waits for TREADY stays valid until the reset is asserted, because the reset task moves
-    // the epoch on half a cycle earlier.
     // WINDOWED LINE
-
     // Excess of every window that ends in the cycle before this one, floored at zero
     function longint line_level();
       longint level = line_excess - LINE_RATE * longint'(lve_log::now() - line_cycle - 1);
@@ -649,6 +645,9 @@ package lve_tb_pkg;
       end
     endtask
 
+    // Returns once the beat has been taken, or when a reset has cut the packet. A beat that
+    // waits for TREADY stays valid until the reset is asserted, because the reset task moves
+    // the epoch on half a cycle earlier.
     task drive_beat(lve_packet packet, int beat);
       vif.tvalid[port] <= 1'b1;
       vif.tdata[port]  <= packet.data[beat];
@@ -891,7 +890,7 @@ package lve_tb_pkg;
       int offset = 0;
       int made = 0;
       int word_cycles = pace == PACE_LINE ? 4 : 1;
-      int beat_cycles = word_cycles * beat_bytes / 8;
+      int beat_cycles = pace != PACE_LINE ? 1 : beat_bytes == 16 ? 3 : 4;
       while (running && epoch == env.epoch && offset < env.frame_length[dir] &&
              (fragments_per_frame == 0 || made < fragments_per_frame)) begin
         int length = pick_length(env.frame_length[dir] - offset);
