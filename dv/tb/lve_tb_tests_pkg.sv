@@ -2745,10 +2745,11 @@ package lve_tb_tests_pkg;
   endclass
 
   // WORST MERGE SEQUENCE
-  // Port 0 transmits long encrypted fragments at a beat a cycle while its receive input carries
-  // 8-byte fragments at the densest legal spacing. Single flips in the rows that the traffic
-  // reads force repairs, and commands to port 0 follow each other without a pause, so that a
-  // repair, an aged command and its bubble and receive ops meet a waiting transmit op.
+  // Port 0 transmits encrypted fragments at a beat a cycle, many short ones among long ones so
+  // that transmit ops are frequent, while its receive input carries 8-byte fragments at the
+  // densest legal spacing. Single flips in the rows that the traffic reads force repairs, and
+  // commands to port 0 follow each other without a pause, so that a repair, an aged command
+  // and its bubble and receive ops meet a waiting transmit op.
   class lve_test_merge_worst extends lve_test;
     int commands_issued;
 
@@ -2802,9 +2803,10 @@ package lve_tb_tests_pkg;
       end
       env.ecc_control(1'b1, 1);
       set_framers(PACE_FULL, 1, 300, 5, 20);
-      tx.min_length = 1024;
-      tx.max_length = 2048;
-      tx.long_percent = 0;
+      tx.min_length = 16;
+      tx.max_length = 600;
+      tx.long_percent = 20;
+      tx.long_length = 2048;
       tx.clear_percent = 0;
       tx.bcast_percent = 0;
       tx.idle_percent = 0;
