@@ -126,8 +126,8 @@ module tb_lve_port_ctrl_bench
     bit taken[2];
   } context_t;
 
+  // A cleared mark of (0, 0) admits every use.
   typedef struct {
-    bit valid;
     logic [FCNT_W-1:0] frame;
     int index;
   } mark_t;
@@ -243,6 +243,7 @@ module tb_lve_port_ctrl_bench
     int s;
     int n;
     int i;
+    mark_t high_water;
     logic [FCNT_W-1:0] f;
 
     if (op.confirmed) begin
@@ -314,13 +315,13 @@ module tb_lve_port_ctrl_bench
     if (keyed) begin
       n = (int'(op.desc.length) + 15) / 16;
       i = int'(op.desc.offset) / 8;
-      if (mark_m[c][s][d].valid && (f < mark_m[c][s][d].frame
-          || (f == mark_m[c][s][d].frame && i < mark_m[c][s][d].index))) begin
+      high_water = mark_m[c][s][d];
+      if (f < high_water.frame || (f == high_water.frame && i < high_water.index)) begin
         err = ERR_REUSE;
-      end else if (i + n >= int'(INDEX_LIMIT)) begin
-        mark_m[c][s][d] = '{valid: 1, frame: f + 1, index: 0};
       end else begin
-        mark_m[c][s][d] = '{valid: 1, frame: f, index: i + n};
+        check(i + n < int'(INDEX_LIMIT), $sformatf(
+              "scenario: next free index %0d lies past every frame", i + n));
+        mark_m[c][s][d] = '{frame: f, index: i + n};
       end
     end
 
@@ -347,11 +348,6 @@ module tb_lve_port_ctrl_bench
     bit t;
     r = '0;
     c = x.bcast ? BCAST : int'(x.onu);
-    if (x.op inside {CMD_CLS_INSERT, CMD_CLS_MODIFY, CMD_KEY_LOAD, CMD_ANNOUNCE} && !x.bcast
-        && int'(x.onu) >= int'(CFG.onus)) begin
-      r.result = RES_BAD_ARG;
-      return r;
-    end
     case (x.op)
       CMD_CLS_INSERT: begin
         if (table_m.exists(int'(x.port_id))) begin
@@ -854,13 +850,32 @@ module tb_lve_port_ctrl_bench
     frag(1, PID_ONU1, 100, 48, 16, 1, 1, ERR_NONE, ERR_REUSE, ACT_CLEAR);
     frag(0, PID_ONU1, 100, 112, 16, 0, 0, ERR_NONE, ERR_NONE, ACT_CRYPT);
     frag(0, PID_ONU1, 100, 104, 16, 0, 0, ERR_NONE, ERR_REUSE, ACT_DROP);
-    // Index 32764 plus 7 blocks passes 2^15 and moves the mark to (f + 1, 0).
-    frag(1, PID_ONU1, 100, 262112, 100, 1, 1, ERR_NONE, ERR_NONE, ACT_CRYPT);
-    frag(1, PID_ONU1, 100, 262136, 8, 1, 1, ERR_NONE, ERR_REUSE, ACT_CLEAR);
+    // The last fragments of a 524,280-byte frame leave the next free index at
+    // 65,535, and a replay of that frame is refused.
+    frag(1, PID_ONU1, 100, 524176, 96, 1, 1, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frag(1, PID_ONU1, 100, 524272, 8, 1, 1, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frag(1, PID_ONU1, 100, 524272, 8, 1, 1, ERR_NONE, ERR_REUSE, ACT_CLEAR);
+    frag(1, PID_ONU1, 100, 0, 8, 1, 1, ERR_NONE, ERR_REUSE, ACT_CLEAR);
+    frag(0, PID_ONU1, 100, 524264, 16, 0, 0, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frag(0, PID_ONU1, 100, 524264, 16, 0, 0, ERR_NONE, ERR_REUSE, ACT_DROP);
+    frag(0, PID_ONU1, 100, 128, 16, 0, 0, ERR_NONE, ERR_REUSE, ACT_DROP);
     mark(1, 101);
     frag(1, PID_ONU1, 101, 0, 8, 1, 1, ERR_NONE, ERR_NONE, ACT_CRYPT);
     frag(0, PID_ONU1, 99, 0, 8, 0, 0, ERR_NONE, ERR_REUSE, ACT_DROP);
     mark(0, 101);
+    drain();
+
+    // A freshly loaded slot has the cleared mark (0, 0), which admits a first
+    // use at frame 0 and index 0.
+    insert(pid_of(120), 120, 0, 1);
+    load(120, 0);
+    frames(0);
+    frag(0, pid_of(120), 0, 0, 16, 0, 120, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frag(1, pid_of(120), 0, 0, 8, 1, 120, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frag(0, pid_of(120), 0, 0, 16, 0, 120, ERR_NONE, ERR_REUSE, ACT_DROP);
+    frag(1, pid_of(120), 0, 0, 8, 1, 120, ERR_NONE, ERR_REUSE, ACT_CLEAR);
+    frag(1, pid_of(120), 0, 8, 8, 1, 120, ERR_NONE, ERR_NONE, ACT_CRYPT);
+    frames(101);
     drain();
   endtask
 
@@ -2295,14 +2310,8 @@ module tb_lve_port_ctrl_bench
     insert(PID_OWN, 0, 0, 1);
     insert(PID_OWN_CLEAR, 0, 0, 0);
     insert(PID_BCAST, 0, 1, 1);
-    insert(PID_ONU1, 1, 0, 1, RES_BAD_ARG);
-    insert(PID_ONU2, 127, 0, 1, RES_BAD_ARG);
     command(CMD_CLS_READ, RES_CLS_MISSING, 0, 0, 0, 0, 1, PID_ONU1);
-    command(CMD_CLS_MODIFY, RES_BAD_ARG, 1, 0, 0, 0, 1, PID_OWN, 1);
     command(CMD_CLS_READ, RES_OK, 0, 0, 0, 0, 1, PID_OWN);
-    load(1, 0, RES_BAD_ARG);
-    load(64, 1, RES_BAD_ARG);
-    announce(1, 1, 10, 1, RES_BAD_ARG);
     load(0, 0);
     load(9, 0, RES_OK, 1);
     announce(5, 0, 10, 1, RES_SW_ACTIVE, 1);
