@@ -1005,23 +1005,20 @@ package lve_tb_pkg;
     // Fragments at the limits of a frame of the longest length: a short one at offset 0, one
     // across 2^18, one of 16,383 bytes that ends in the frame's second last word, and one of
     // 8 bytes in its last word. On a burst line each fragment has a burst of its own, and every
-    // second frame holds them all in one burst over the whole frame.
+    // second frame holds them all in one burst over the whole frame. Every frame is one ONU's,
+    // and its first and last fragments are encrypted, so that a replayed frame meets the
+    // high-water mark that the last word left.
     task limit_frame(longint unsigned count);
       int frame_length = env.frame_length[dir];
       int offsets[4] = '{0, 262136, frame_length - 16392, frame_length - 8};
       int lengths[4] = '{$urandom_range(300, 1), 64, 16383, 8};
-      int onu = env.pick_onu(port);
+      int onu = port % env.onus_used;
       bit whole = bursts && count % 2 == 1;
       if (whole) send(burst_mark(0, frame_length, onu));
       foreach (offsets[index]) begin
-        int port_id;
+        int port_id = env.pick_pid(port, onu, index % 3 == 0 ? 0 : clear_percent, 0);
         if (!running || epoch != env.epoch) break;
-        if (bursts) begin
-          if (!whole) send(burst_mark(offsets[index], 8 * ((lengths[index] + 7) / 8), onu));
-          port_id = env.pick_pid(port, onu, clear_percent, 0);
-        end else begin
-          port_id = env.pick_pid(port, -1, clear_percent, bcast_percent);
-        end
+        if (bursts && !whole) send(burst_mark(offsets[index], 8 * ((lengths[index] + 7) / 8), onu));
         fragment(port_id, offsets[index], lengths[index], count, key_index_for(port_id, count));
         if (index == 3 && epoch == env.epoch) limit_fragments++;
       end

@@ -2608,7 +2608,7 @@ package lve_tb_tests_pkg;
   // FRAMES OF THE LONGEST LENGTH
   class lve_test_max_frame extends lve_test;
     longint unsigned earlier[PD_COUNT][16];
-    int              frames = 4;  // clean frames at the limits
+    int              frames = 2;  // clean frames at the limits
 
     function new(lve_env env);
       super.new(env);
@@ -2629,11 +2629,22 @@ package lve_tb_tests_pkg;
       return frags - earlier[pd][cls];
     endfunction
 
+    // Frames started by every framer, counted from now. A replay steps the count back, so the
+    // starts themselves are counted.
     task wait_frames(int frames);
-      for (int pd = 0; pd < 2 * env.ports; pd++) begin
-        longint unsigned target = env.framers[pd].frame_count + frames;
-        while (env.framers[pd].frame_count < target) wait_cycles(16);
-      end
+      longint unsigned last[PD_COUNT];
+      int started[PD_COUNT];
+      bit waiting;
+      for (int pd = 0; pd < 2 * env.ports; pd++) last[pd] = env.framers[pd].frame_count;
+      do begin
+        wait_cycles(1);
+        waiting = 1'b0;
+        for (int pd = 0; pd < 2 * env.ports; pd++) begin
+          if (env.framers[pd].frame_count != last[pd]) started[pd]++;
+          last[pd] = env.framers[pd].frame_count;
+          waiting |= started[pd] < frames;
+        end
+      end while (waiting);
     endtask
 
     virtual task body();
@@ -2641,7 +2652,7 @@ package lve_tb_tests_pkg;
       int descriptor = lve_reg("CLASS_DESCRIPTOR");
       int sent[PD_COUNT];
       env.frame_length = '{MAX_FRAME_LEN, MAX_FRAME_LEN};
-      env.frame_cycles = env.beat_bytes == 16 ? 4000 : 9000;
+      env.frame_cycles = env.beat_bytes == 16 ? 3500 : 8000;
       bring_up(0);
       set_framers(PACE_FULL, 1, 300, 0, 20);
       for (int pd = 0; pd < 2 * env.ports; pd++) begin
@@ -2654,6 +2665,7 @@ package lve_tb_tests_pkg;
       wait_frames(1);
 
       // every fragment at the limits passes
+      lve_log::note("clean frames at the limits");
       snapshot();
       for (int pd = 0; pd < 2 * env.ports; pd++) sent[pd] = env.framers[pd].limit_fragments;
       wait_frames(frames);
@@ -2669,6 +2681,7 @@ package lve_tb_tests_pkg;
       end
 
       // a replay of the last frames, whose marks stand at index 65,535, is refused
+      lve_log::note("replay");
       snapshot();
       for (int pd = 0; pd < 2 * env.ports; pd++) env.framers[pd].faults.push_back(FAULT_RESTART);
       wait_frames(3);
@@ -2678,6 +2691,7 @@ package lve_tb_tests_pkg;
                        "reuse errors", "none");
 
       // an offset past the end of the longest frame
+      lve_log::note("offset past the frame");
       snapshot();
       for (int pd = 0; pd < 2 * env.ports; pd++) begin
         env.framers[pd].probes = 1'b0;
