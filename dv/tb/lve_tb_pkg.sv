@@ -989,6 +989,9 @@ package lve_tb_pkg;
             surge_length = 0;
             full_rate = 1'b1;
           end
+
+          // the fragments after a surge keep their lengths while they fit the frame
+          if (offset + 8 + length > frame_length) break;
           fragment(port_id, offset + 8, length, count, key_index_for(port_id, count));
           full_rate = 1'b0;
           offset += 8 + 8 * ((length + 7) / 8);
