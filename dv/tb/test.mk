@@ -137,10 +137,9 @@ top_smoke_errors_SIM_ONLY := yes
 # seeds, and merges their coverage. A test joins a build by its name in
 # TB_COVERAGE_smoke, TB_COVERAGE_layout, TB_COVERAGE_onu or TB_COVERAGE_25g. The
 # ONU build is as small as the smoke build and holds a transmit direction with
-# bursts. The 25G coverage build is the 25G configuration cut to one port and
-# two pipelines, with the AES pipeline left out of the coverage data, because
-# the AES pipeline of five instances alone is over 80 MB of C++. It keeps every
-# unit of 16-byte beats and the 25G storage sizes.
+# bursts. The 25G coverage build is the shipped 25G build with the AES
+# pipeline left out of the coverage data, because its five instances alone are
+# over 80 MB of C++ and the pipeline is the same RTL as in the other builds.
 TB_COVERAGE_DIR := $(BUILD)/coverage/top
 TB_COVERAGE_PLUSARGS := +CYCLES=20000
 TB_COVERAGE_smoke := smoke random errors reset backpressure latency load contract lost_mark recovery \
@@ -149,12 +148,10 @@ TB_COVERAGE_layout := random latency backpressure errors reset load hold_short c
 	contract lost_mark recovery us_drop bursts ecc_flips ecc_poison ecc_zeroize ecc_repair \
 	ecc_idle_load ecc_scrub_rate bcast_rekeys max_frame rx_dense merge_worst
 TB_COVERAGE_onu := $(TB_ONU_TESTS)
-# merge_worst runs on the shipped 25G build only. On the cut build its transmit
-# port misses deadlines.
 TB_COVERAGE_25g := random errors us_drop bcast_rekeys bursts backpressure ecc_flips load reset latency \
-	throughput max_frame rx_dense
+	throughput max_frame rx_dense merge_worst lost_mark
 
-TB_COVERAGE_OPTIONS_25g := +define+LVE_TB_25G_COVERAGE dv/tb/coverage_25g.vlt
+TB_COVERAGE_OPTIONS_25g := dv/tb/coverage_25g.vlt
 
 $(TB_BUILD)/coverage-%/Vtb: $(TB_SOURCES) $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
 	$(call TB_VERILATE,$*,--coverage-line --coverage-user $(TB_COVERAGE_OPTIONS_$*))
