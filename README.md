@@ -1,6 +1,6 @@
 # Louver-ENC
 
-Release 1.2 (the VERSION register reads 0x00010200).
+Release 1.3 (the VERSION register reads 0x00010300).
 
 Louver-ENC is an AES-128 counter-mode encryption engine for the line card of
 a 10 Gb/s symmetric PON OLT. It encrypts every fragment payload of up to eight
@@ -14,10 +14,14 @@ under one key. The transmit direction fails closed.
 The same RTL also builds the ONU side of the link: one port, one key
 context, burst-mode transmit on US and line-paced receive on DS. A field of
 the configuration struct gives the build its role, and every direction
-takes its behaviour from whether it transmits or receives.
+takes its behaviour from whether it transmits or receives. A third build
+serves four 25 Gb/s ports on 128-bit streams with five pipelines, where
+every beat carries a whole keystream block. A payload gives the same
+ciphertext in every build.
 
 ```
  s_ds/s_us[p] -> intake + frame tracker (x16) --beats--> combine: delay line, ring, XOR (x16) -> m_ds/m_us[p]
+ (default build shown; the 25G build has 8 port-directions, 4 port controls and 5 pipelines)
                     | ops          \ block ticks              ^ decisions        ^ keystream
                     v               v                        |                  |
                port control (x8) --decisions--> CB generator (x16) -> EDF scheduler 16 -> 4
@@ -29,7 +33,7 @@ takes its behaviour from whether it transmits or receives.
 ## Features
 
 - Eight ports, each with a 64-bit AXI4-Stream input and output per direction,
-  all with TREADY. The transmit direction (DS on the OLT) may backpressure,
+  all with TREADY (the 25G build: four ports on 128-bit streams). The transmit direction (DS on the OLT) may backpressure,
   and the receive direction (US on the OLT) is never stalled.
 - Port-ID classifier per port: 1,024 entries in four hashed ways of 256 rows
   with an 8-entry stash, updated hitlessly over APB.
@@ -40,7 +44,8 @@ takes its behaviour from whether it transmits or receives.
   Announcements in the past, onto the active, empty or stale slot, or while a
   switch is half taken or in its grace window are refused with a result code.
 - Frame counts are trusted only in sequence, so a corrupted or lost frame mark
-  or a framer restart is recovered by the next frame start.
+  or a framer restart is recovered by the next frame start. Frames are up to
+  524,280 bytes long in every build, which holds a 125 us frame at 25 Gb/s.
 - Four AES-128 pipelines with composite-field S-boxes and the key expanded
   beside every block, shared by 16 port-directions under earliest-deadline
   scheduling.
@@ -62,9 +67,17 @@ takes its behaviour from whether it transmits or receives.
   US with several bursts a frame and full rate after an idle gap, and DS
   receive that filters other ONUs' port IDs as port-ID errors. Its transmit
   keystream is the OLT's receive keystream for the same key and frame.
+- 25G build (`lve_top_25g`): four OLT ports with 16-byte beats, five
+  pipelines, 1,032 keys and 4,096 port IDs. A transmit input takes a beat a
+  cycle, each beat takes one keystream block, and the receive inputs are
+  checked against a window contract of a 25 Gb/s line. A transmit op that has
+  waited more than 5 merge cycles goes ahead of receive, so that block 0 keeps
+  3 cycles of slack at the 25G receive contract.
 - One configuration struct (`lve_pkg::lve_cfg_t`) sizes every unit and names
-  the role. The default build has 8 ports and 4 pipelines, the layout build
-  2 and 2, the smoke build 1 and 1, all OLT, and the ONU build 1 and 1.
+  the role and the beat width. The default build has 8 ports and 4
+  pipelines, the layout build 2 and 2, the smoke build 1 and 1, all OLT with
+  8-byte beats, the ONU build 1 and 1, and the 25G build 4 and 5 with 16-byte
+  beats.
 
 The interface, registers and every rule a user can observe are specified in
 [doc/interface.rst](doc/interface.rst). The unit boundaries are in
