@@ -256,7 +256,25 @@ module lve_combine #(
 
   assign ks_index = RING_PTR_W'(ks_slot_i);
   assign discard_index = RING_PTR_W'(discard_slot_i);
-  assign free = (passed_q != '0) && (arrived_q[free_ptr_q] || discarded_q[free_ptr_q]);
+  // The flags are read by constant index, because a ring of 24 slots has
+  // pointers that could address past the end.
+  logic free_done;
+  logic head_arrived;
+
+  always_comb begin
+    free_done    = 1'b0;
+    head_arrived = 1'b0;
+    for (int slot = 0; slot < RING_DEPTH; slot++) begin
+      if (free_ptr_q == RING_PTR_W'(slot)) begin
+        free_done = arrived_q[slot] || discarded_q[slot];
+      end
+      if (consume_ptr_q == RING_PTR_W'(slot)) begin
+        head_arrived = arrived_q[slot];
+      end
+    end
+  end
+
+  assign free = (passed_q != '0) && free_done;
 
   // The ring is read with the FIFO, at the slot the popped beat will find
   // at the head, which is the next one when the beat in the read stage
@@ -388,7 +406,7 @@ module lve_combine #(
   assign kept_bytes     = LEN_W'($countones(beat.keep[LANES-1:0]));
 
   assign block_start    = fragment && (action == ACT_CRYPT) && !beat.odd && !beat.contract;
-  assign hit            = arrived_q[consume_ptr_q];
+  assign hit            = head_arrived;
   assign miss           = block_start && !hit && !discarding;
 
   // An odd beat takes the low half of the block its even beat consumed.
