@@ -317,8 +317,15 @@ The covering tests are make targets, or a case inside one.
        which leaves about 2 cycles of block-0 slack, and at a beat a cycle
        every later block of the fragment inherits it.
      - deadline miss
-     - GFIX1
-     - GTEST1
+     - The CB generator offers its request straight from its queue heads, so
+       block 0 enters a pipeline a cycle earlier in every build, and a
+       transmit op that has waited more than 5 merge cycles goes ahead of
+       receive. The merge search under the 25G contract gives waits of 7
+       (transmit) and 3 (receive), so block 0 keeps 3 cycles of slack at 25G
+       and 5 at 10G.
+     - ``test-25g-merge_worst`` (in ``coverage-25g``); ``test-top-merge_worst``;
+       ``test-ks_sched`` 25G phases; ``make load-25g``; the merge search
+       ``dv/unit/port_ctrl/merge_wait.c`` (by hand)
    * - G2
      - 8-byte receive fragments at the 25G contract rate start 18 packets in
        the 48 cycles before the first one leaves, so 16 receive records,
@@ -326,14 +333,22 @@ The covering tests are make targets, or a case inside one.
      - data loss
      - Receive records, decisions and ring are sized from the densest legal
        receive traffic: 24 entries each in the 25G build.
-     - GTEST2
+     - ``test-25g-rx_dense`` (in ``coverage-25g``); ``test-top-rx_dense``;
+       ``make load-25g`` (dense 8-byte stretches and realigned tails)
    * - G3
      - Four receive ports can present a block each in one cycle, and a
        realigned tail two beats of one port a cycle apart, so a backlog bound
        built on the average receive demand is optimistic.
      - minor
-     - GFIX3
-     - GTEST3
+     - The specification states the 25G receive contract as a bound on the
+       line bytes of any window of cycles, and the testbench checks every
+       25G receive input against it. The transmit backlog of 48 was checked
+       against receive at that bound by a cycle model of the keystream path
+       (``dv/unit/ks_sched/admission.c``, by hand), which is a search, not a
+       proof.
+     - ``test-ks_sched`` 25G phases (every receive port at its window
+       bound); ``make load-25g``; the window check of ``lve_tb_line_check``
+       in every 25G test
    * - G4
      - With frames of at most 524,280 bytes the next free index never reaches
        2^16, so the roll-over to (f + 1, 0) is a branch that no test reaches.
