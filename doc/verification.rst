@@ -149,6 +149,16 @@ ecc_idle_load     every context of every port switched twice with the          l
 ecc_scrub_rate    line rate on every port-direction, each port's scrub pass    layout
                   at intervals 16 and 1 between 257 max(N, 7) and
                   258 (max(N, 7) + 80) cycles, no deadline miss
+max_frame         frames of 524,280 bytes with fragments and bursts at their   smoke,
+                  limits, an 8-byte fragment at offset 524,272, a replay of    layout
+                  those frames refused by the reuse rule, and an offset past
+                  the frame end
+rx_dense          8-byte receive fragments at the contract rate on every       layout
+                  port, with transmit at its own rate, no contract error and
+                  no deadline miss
+merge_worst       one port: receive fragments of 8 bytes back to back, the     layout
+                  transmit port at a beat a cycle, classifier reads back to
+                  back and repairs forced by backdoor flips, no deadline miss
 ================  ===========================================================  ========
 
 ``make load`` and ``make recovery`` run the load and recovery tests at length
@@ -163,6 +173,31 @@ with every result checked against the model. The next rekey loads the
 retired slot once the receive grace window has closed. The US half of each
 switch can only be taken by US frame marks, because broadcast traffic runs
 on DS only.
+
+25G build tests
+---------------
+
+The 25G build (``dv/tb/tb_25g.f``, DUT ``lve_top_25g``) runs every top-level
+test (``make test-25g-NAME``, or ``make test-top-25g`` for all) with 16-byte
+beats. The transmit framers push up to a beat a cycle. The receive framers
+are paced by the window contract of the specification, a quarter of their
+fragments get realigned tails that bring two beats a cycle apart, and
+``rx_dense`` and parts of the load run send 8-byte fragments at the
+contract's densest spacing. ``lve_tb_line_check`` asserts the window bound and
+the two-cycle start spacing on every 25G receive input, except the port of
+the ``contract`` test. CI runs random, errors, us_drop, bcast_rekeys, bursts,
+backpressure, ecc_flips, load, reset, latency, throughput, max_frame,
+rx_dense, merge_worst and lost_mark in Verilator on the shipped 25G build
+(``coverage-25g``), with the AES pipeline left out of the coverage data.
+
+``make load-25g`` runs all 8 port-directions at line rate on 16-byte
+fragments over one million cycles, with stretches where all four transmit
+inputs start long fragments together after an idle gap, stretches of 8-byte
+receive fragments at the contract rate on every port and long receive
+fragments with realigned tails. It reports the share of line rate offered
+and carried on every port-direction, the occupancy of each pipeline and the
+blocks recorded for the reuse rule. ``make recovery-25g`` is the recovery
+test with 10,000 faults.
 
 ONU build tests
 ---------------
