@@ -31,6 +31,7 @@ module lve_cb_gen #(
   typedef struct packed {
     logic [REC_W-1:0]      record;
     lve_action_e           action;
+    logic                  bounded;  // the intake ended it by its length
     logic [BLOCKS_W-1:0]   last_block;
     logic [FCNT_W-1:0]     fcnt;
     logic [CB_INDEX_W-1:0] index0;
@@ -72,12 +73,13 @@ module lve_cb_gen #(
 
   // The class is the combine unit's business, and the counts serve checks.
   logic                               unused_fields;
-  assign unused_fields = ^{dec_i.err, dec_i.desc, tick_count, dec_count, key_full, key_empty,
+  assign unused_fields = ^{dec_i.desc, tick_count, dec_count, key_full, key_empty,
                            key_count};
 
   always_comb begin
     dec_in.record     = dec_i.record;
     dec_in.action     = dec_i.action;
+    dec_in.bounded    = !(dec_i.err inside {ERR_HEADER, ERR_DESC});
     dec_in.last_block = BLOCKS_W'((dec_i.desc.length - LEN_W'(1)) >> 4);
     dec_in.fcnt       = dec_i.fcnt;
     dec_in.index0     = dec_i.index0;
@@ -116,8 +118,12 @@ module lve_cb_gen #(
   // PAIRING
   // A decision leaves when the tick at the head belongs to another record,
   // since ticks come in record order and a cut fragment never sends its
-  // remaining ticks. An encrypted fragment also lets it go at its last block
-  // by length, because only then does the intake bound its tick count.
+  // remaining ticks. A fragment that the intake ended by its length rule
+  // (every one but a header or descriptor error) also lets it go at its last
+  // block by length. Without that, each unencrypted fragment would cost a
+  // cycle of its own, and a port that streams them at a beat a cycle would
+  // fall a cycle behind per fragment until the transmit backlog stopped it,
+  // further behind than block 0's slack.
   logic              both_ready;
   logic              same_record;
   logic              take;
@@ -131,7 +137,8 @@ module lve_cb_gen #(
   assign stale       = both_ready && !same_record;
   assign request     = both_ready && same_record && (dec_head.action == ACT_CRYPT);
   assign take        = both_ready && same_record && (req_ready_i || dec_head.action != ACT_CRYPT);
-  assign last_block  = (dec_head.action == ACT_CRYPT) && (tick_head.block == dec_head.last_block);
+  assign last_block  = (dec_head.action == ACT_CRYPT || dec_head.bounded) &&
+      (tick_head.block == dec_head.last_block);
 
   assign tick_pop    = take;
   assign dec_pop     = stale || (take && last_block);
@@ -188,6 +195,26 @@ module lve_cb_gen #(
 
   slot_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(slot_q) < RING_DEPTH);
+
+  // No tick of a fragment follows its last block by length.
+  logic [REC_W-1:0] ended_record_q;
+  logic ended_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ended_q <= 1'b0;
+    end else begin
+      ended_q <= take && last_block;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ended_record_q <= dec_head.record;
+  end
+
+  nothing_after_last_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ended_q && !tick_empty |-> tick_head.record != ended_record_q);
 
   // Both roles put the line direction into the counter block, so that DS and
   // US never share a keystream block under one key.
