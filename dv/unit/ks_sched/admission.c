@@ -10,18 +10,25 @@
 // Usage: admission global_backlog [cycles] [seeds] [receive 0/1]
 //        [transmit ports offering] [longest fragment] [receive pause percent, or
 //        -1 for bursts timed to transmit fragment starts] [merge waits, transmit
-//        and receive]
+//        and receive] [port cap, 0 for none] [ports] [pipelines] [unencrypted
+//        transmit fragments, percent] [their decision leaves in a cycle of its
+//        own, 0/1]
+// An unencrypted fragment's ticks are cancelled. Its decision leaves with
+// its last tick, or, with the last argument 1 (the pairing before the length
+// rule was applied to every bounded fragment), in a cycle of its own once the
+// next fragment's tick is at the head.
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
-enum { PORTS = 4, NPD = 8, PIPES = 5, DEPTH = 3, OFFSET = 23, TICKQ = 4096 };
+enum { MAX_PORTS = 4, MAX_NPD = 8, DEPTH = 3, OFFSET = 23, TICKQ = 4096 };
+static int PORTS = 4, NPD = 8, PIPES = 5;
 enum { CAP = 2423, RATE = 375, BLOCK_COST = 1024, HEADER_COST = 512 };
 // A decision reaches the CB generator 10 + merge wait cycles after the first
 // beat, and its blocks are offered from the next cycle.
 static int WAIT_TX = 7, WAIT_RX = 3;
 
-typedef struct { int stamp, frag, queued; } tick_t;
+typedef struct { int stamp, frag, queued, last; } tick_t;
 
 typedef struct {
   tick_t ticks[TICKQ]; int thead, ttail;   // CB generator tick queue
@@ -30,9 +37,11 @@ typedef struct {
   int inflight;
   int frag, left, planned, since_start, hold;  // input state
   int bucket;
+  unsigned char clear[1 << 16];            // unencrypted fragment
+  int stale, cancel;                       // decision pop pending, cancel out
 } pd_t;
 
-static pd_t pd[NPD];
+static pd_t pd[MAX_NPD];
 static unsigned long rng_state;
 
 static unsigned rnd(void) {
@@ -53,26 +62,35 @@ int main(int argc, char **argv) {
   int pause = argc > 7 ? atoi(argv[7]) : 0;
   if (argc > 8) WAIT_TX = atoi(argv[8]);
   if (argc > 9) WAIT_RX = atoi(argv[9]);
+  int cap = argc > 10 ? atoi(argv[10]) : 0;
+  if (argc > 11) PORTS = atoi(argv[11]);
+  if (argc > 12) PIPES = atoi(argv[12]);
+  int clear_percent = argc > 13 ? atoi(argv[13]) : 0;
+  int clear_stale = argc > 14 ? atoi(argv[14]) : 0;
+  NPD = 2 * PORTS;
+  if (tx_ports > PORTS) tx_ports = PORTS;
   long misses = 0, discards = 0, tx_blocks = 0, rx_blocks = 0;
-  int min_slack = 1 << 30, min_rx_slack = 1 << 30, peak_backlog = 0;
+  int min_slack = 1 << 30, min_rx_slack = 1 << 30, peak_backlog = 0, peak_held = 0;
   double worst_share = 1e9;
 
   for (int seed = 1; seed <= seeds; seed++) {
     rng_state = (unsigned long)seed * 0x9E3779B97F4A7C15UL;
     memset(pd, 0, sizeof pd);
     int backlog = 0, ok = 1, rotation = 0, burst_at = -100;
-    int ticks_now[NPD] = {0}, tick_stamp[NPD], tick_frag[NPD];
-    int grant_q[NPD] = {0};
-    long admitted[PORTS] = {0};
+    int ticks_now[MAX_NPD] = {0}, tick_stamp[MAX_NPD], tick_frag[MAX_NPD], tick_last[MAX_NPD];
+    int grant_q[MAX_NPD] = {0};
+    int held[MAX_PORTS] = {0}, port_ok[MAX_PORTS];
+    long admitted[MAX_PORTS] = {0};
+    for (int p = 0; p < MAX_PORTS; p++) port_ok[p] = 1;
     for (int p = 0; p < PORTS; p++) pd[rx_pd(p)].bucket = CAP;
     for (int i = 0; i < NPD; i++) pd[i].since_start = 2;
 
     for (int c = 0; c < cycles; c++) {
       // ticks of the beats admitted last cycle enter the CB generators
-      int tx_ticks[PORTS] = {0};
+      int tx_ticks[MAX_PORTS] = {0};
       for (int i = 0; i < NPD; i++) {
         if (!ticks_now[i]) continue;
-        pd[i].ticks[pd[i].ttail++ % TICKQ] = (tick_t){tick_stamp[i], tick_frag[i], c};
+        pd[i].ticks[pd[i].ttail++ % TICKQ] = (tick_t){tick_stamp[i], tick_frag[i], c, tick_last[i]};
         if (i % 2 == 0) tx_ticks[i / 2] = 1;
         ticks_now[i] = 0;
       }
@@ -80,16 +98,18 @@ int main(int argc, char **argv) {
       // intake: transmit beats while the backlog has room, receive by contract
       for (int p = 0; p < PORTS; p++) {
         pd_t *t = &pd[tx_pd(p)];
-        if (p < tx_ports && ok && (t->left > 0 || t->since_start >= 2)) {
+        if (p < tx_ports && ok && port_ok[p] && (t->left > 0 || t->since_start >= 2)) {
           if (t->left == 0) {
             t->frag = (t->frag + 1) & 0xffff;
             t->left = (rnd() % 4 == 0) ? 1 + rnd() % 4 : 1 + rnd() % longest;
             t->since_start = 0;
             t->dec_at[t->frag] = c + 11 + WAIT_TX;
+            t->clear[t->frag] = (int)(rnd() % 100) < clear_percent;
             if (c > burst_at + 20) burst_at = c + (int)(rnd() % 12);
           }
           t->left--;
           ticks_now[tx_pd(p)] = 1; tick_stamp[tx_pd(p)] = c; tick_frag[tx_pd(p)] = t->frag;
+          tick_last[tx_pd(p)] = t->left == 0;
           admitted[p]++;
         }
         t->since_start++;
@@ -125,6 +145,7 @@ int main(int argc, char **argv) {
             r->bucket -= cost;
             r->left--;
             ticks_now[rx_pd(p)] = 1; tick_stamp[rx_pd(p)] = c; tick_frag[rx_pd(p)] = r->frag;
+            tick_last[rx_pd(p)] = r->left == 0;
           }
           r->bucket += RATE;
           if (r->bucket > CAP) r->bucket = CAP;
@@ -133,8 +154,8 @@ int main(int argc, char **argv) {
       }
 
       // scheduler: rank the heads pushed before this cycle
-      int grant[NPD] = {0}, drop[NPD] = {0};
-      int compete[NPD], slack[NPD];
+      int grant[MAX_NPD] = {0}, drop[MAX_NPD] = {0};
+      int compete[MAX_NPD], slack[MAX_NPD];
       for (int i = 0; i < NPD; i++) {
         compete[i] = 0;
         if (pd[i].nq == 0) continue;
@@ -172,13 +193,24 @@ int main(int argc, char **argv) {
 
       // CB generators offer the block whose tick and decision are both in,
       // a tick from the cycle after it was queued
-      int push[NPD] = {0}, push_deadline[NPD];
+      int push[MAX_NPD] = {0}, push_deadline[MAX_NPD], cancels[MAX_PORTS] = {0};
       for (int i = 0; i < NPD; i++) {
         pd_t *q = &pd[i];
+        if (i % 2 == 0) cancels[i / 2] = q->cancel;
+        q->cancel = 0;
         int ready = q->nq + q->inflight < DEPTH;
-        if (q->thead == q->ttail || !ready) continue;
+        if (q->thead == q->ttail) continue;
         tick_t h = q->ticks[q->thead % TICKQ];
-        if (q->dec_at[h.frag] > c || h.queued >= c) continue;
+        if (h.queued >= c) continue;
+        if (q->stale) { q->stale = 0; continue; }
+        if (q->dec_at[h.frag] > c) continue;
+        if (q->clear[h.frag]) {
+          q->thead++;
+          q->cancel = 1;
+          q->stale = clear_stale && h.last;
+          continue;
+        }
+        if (!ready) continue;
         push[i] = 1; push_deadline[i] = h.stamp + OFFSET;
         q->thead++;
       }
@@ -189,9 +221,15 @@ int main(int argc, char **argv) {
       int backlog_next = backlog;
       for (int p = 0; p < PORTS; p++) backlog_next += tx_ticks[p];
       backlog_next -= tx_grants;
+      for (int p = 0; p < PORTS; p++) backlog_next -= cancels[p];
       backlog = backlog_next;
       if (backlog > peak_backlog) peak_backlog = backlog;
       ok = backlog_next + 2 * PORTS <= global;
+      for (int p = 0; p < PORTS; p++) {
+        held[p] += tx_ticks[p] - grant_q[tx_pd(p)] - cancels[p];
+        if (held[p] > peak_held) peak_held = held[p];
+        port_ok[p] = cap == 0 || held[p] + 2 <= cap;
+      }
 
       // queue updates
       for (int i = 0; i < NPD; i++) {
@@ -211,6 +249,7 @@ int main(int argc, char **argv) {
       if (share < worst_share) worst_share = share;
     }
   }
+  printf("ports %d, pipelines %d, port cap %d, peak port count %d\n", PORTS, PIPES, cap, peak_held);
   printf("backlog %d, receive %d, transmit ports %d, longest %d, waits %d %d: "
          "%ld transmit blocks, %ld misses, least slack %d; %ld receive blocks, %ld discards, "
          "least slack %d; peak backlog %d; least transmit share %.3f beats a cycle\n",
