@@ -1,9 +1,9 @@
-// Testbench of the keystream scheduler in the OLT and ONU roles and at 25 Gb/s.
+// Testbench of the keystream scheduler in the OLT and ONU roles and at 25 Gb/s, and of the CB generator pairing in front of it.
 module tb_lve_ks_sched;
 
   import lve_pkg::*;
 
-  localparam int UNITS = 3;
+  localparam int UNITS = 4;
 
   logic [UNITS-1:0] done;
   int               errors[UNITS];
@@ -32,6 +32,15 @@ module tb_lve_ks_sched;
       .done_o  (done[2]),
       .errors_o(errors[2]),
       .checks_o(checks[2])
+  );
+
+  // CB GENERATOR
+  lve_cb_pair_check #(
+      .CFG(LVE_CFG_25G)
+  ) u_pairing (
+      .done_o  (done[3]),
+      .errors_o(errors[3]),
+      .checks_o(checks[3])
   );
 
   // SUMMARY
