@@ -113,14 +113,6 @@ package lve_tb_pkg;
   import "DPI-C" function int lve_reg_ecc_last_uncorrectable(input int word);
   import "DPI-C" function int lve_reg_ecc_last_source(input int word);
 
-  // The 25G build cut to one port and two pipelines, for the coverage build in Verilator. Every
-  // other field keeps its 25G value.
-  function automatic lve_cfg_t cfg_25g_coverage();
-    cfg_25g_coverage = LVE_CFG_25G;
-    cfg_25g_coverage.ports = 1;
-    cfg_25g_coverage.pipelines = 2;
-  endfunction
-
   // BEAT FLAGS OF THE MODEL
   localparam int BEAT_EMIT = 1 << 0;
   localparam int BEAT_START = 1 << 1;

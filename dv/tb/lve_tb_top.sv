@@ -11,11 +11,7 @@ module lve_tb_top;
 `elsif LVE_CFG_LAYOUT
   localparam lve_cfg_t CFG = LVE_CFG_LAYOUT;
 `elsif LVE_CFG_25G
-`ifdef LVE_TB_25G_COVERAGE
-  localparam lve_cfg_t CFG = cfg_25g_coverage();
-`else
   localparam lve_cfg_t CFG = LVE_CFG_25G;
-`endif
 `else
   localparam lve_cfg_t CFG = LVE_CFG_DEFAULT;
 `endif
