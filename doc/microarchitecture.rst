@@ -138,7 +138,14 @@ scrub_pass_o            out   the scrubber has checked row 257
 fragment's decision (both arrive in fragment order) and either requests the
 block (``ACT_CRYPT``) or cancels it. The request is offered straight from the
 heads of its tick and decision queues, with no register between, and the key
-has a queue of its own beside the rest of the decision. It numbers ring slots by a running count
+has a queue of its own beside the rest of the decision. A decision leaves
+with its fragment's last block by length, whatever its action, unless the
+intake took the fragment as received (a header or descriptor error), whose
+ticks are not bounded by its length. Such a decision leaves when a tick of
+another record reaches the head, which costs a cycle with no tick taken.
+Before release 1.3 every decision but an encrypted one left that way, so a
+port at a beat a cycle fell a cycle behind with every clear or dropped
+fragment. It numbers ring slots by a running count
 of requested blocks modulo the ring depth, which is the order in which the
 combine unit consumes them.
 
