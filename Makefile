@@ -58,7 +58,8 @@ PASS_LINE := ^[0-9]+ passed, 0 failed$$
 # mutant runner keeps its own MUTANT_JOBS. Every Verilator build converts
 # and compiles on CI_NPROC threads, to keep the machine's memory in bounds.
 # A failing step does not stop the others. Each step's time goes to
-# $(BUILD)/ci/times.
+# $(BUILD)/ci/times, and the count of tests passed and failed closes the
+# output.
 CI_STEPS := test coverage mutants link lint formal elab
 CI_JOBS ?= 14
 CI_NPROC ?= 2
@@ -73,7 +74,8 @@ ci: $(TB_MODEL)
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -j $(CI_JOBS) -O $(addprefix ci-,$(CI_STEPS)); \
 	status=$$?; cat $(BUILD)/ci/*.time > $(BUILD)/ci/times; \
-	echo "ci: $$(( $$(date +%s) - start )) s"; sed 's/^/ci: /' $(BUILD)/ci/times; exit $$status
+	echo "ci: $$(( $$(date +%s) - start )) s"; sed 's/^/ci: /' $(BUILD)/ci/times; \
+	{ $(call TEST_SUMMARY,test,$(TEST_RESULTS) $(TB_EXPECTED_RESULTS)); } | tail -1; exit $$status
 
 ci-%: FORCE
 	@start=$$(date +%s); \
