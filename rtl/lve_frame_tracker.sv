@@ -37,6 +37,8 @@ module lve_frame_tracker
   logic                   have_frame_q;
   logic [     FCNT_W-1:0] cur_q;
   logic [     FCNT_W-1:0] seq_q;
+  logic [     FCNT_W-1:0] cur_next_q;  // cur_q + 1
+  logic [     FCNT_W-1:0] seq_next_q;  // seq_q + 1
   logic                   confirmed_q;
   logic                   skip_q;  // unconfirmed frame that one lost mark explains
   logic [FRAME_LEN_W-1:0] frame_len_q;
@@ -66,8 +68,10 @@ module lve_frame_tracker
   // FRAME MARK
   assign mark_count = tuser_i.frame.fcnt;
   assign mark_count_next = mark_count + 1'b1;
-  assign cur_next = cur_q + 1'b1;
-  assign seq_next = seq_q + 1'b1;
+  // The successors are kept in registers of their own, because an
+  // increment of 48 bits in front of the compares missed the clock.
+  assign cur_next = cur_next_q;
+  assign seq_next = seq_next_q;
   assign mark_confirms = have_frame_q && ((mark_count == cur_next) || (mark_count == seq_q));
   assign mark_skip = have_frame_q && !mark_confirms && (mark_count == seq_next);
 
@@ -120,6 +124,8 @@ module lve_frame_tracker
       have_frame_q <= 1'b0;
       cur_q        <= '0;
       seq_q        <= '0;
+      cur_next_q   <= FCNT_W'(1);
+      seq_next_q   <= FCNT_W'(1);
       confirmed_q  <= 1'b0;
       skip_q       <= 1'b0;
       frame_len_q  <= RESET_FRAME_LEN;
@@ -128,6 +134,8 @@ module lve_frame_tracker
       have_frame_q <= 1'b1;
       cur_q        <= mark_count;
       seq_q        <= (!have_frame_q || mark_confirms) ? mark_count_next : seq_next;
+      cur_next_q   <= mark_count_next;
+      seq_next_q   <= (!have_frame_q || mark_confirms) ? mark_count + FCNT_W'(2) : seq_next + 1'b1;
       confirmed_q  <= mark_confirms;
       skip_q       <= mark_skip;
       frame_len_q  <= frame_len_i;
@@ -138,6 +146,7 @@ module lve_frame_tracker
         confirmed_q <= 1'b1;
         skip_q      <= 1'b0;
         seq_q       <= cur_next;
+        seq_next_q  <= cur_next + 1'b1;
       end
     end
   end
@@ -166,6 +175,10 @@ module lve_frame_tracker
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  successors_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cur_next_q == cur_q + 1'b1 && seq_next_q == seq_q + 1'b1);
+
   one_event_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {frame_mark_i, burst_mark_i, frag_i}
