@@ -88,28 +88,29 @@ for software is [include/lve_regs.h](include/lve_regs.h).
 ## Building and testing
 
 The test command is `make ci`, which runs lint, elab, formal, mutants,
-coverage, link and test. `.ci/run` installs the packages it needs and calls it.
+coverage, link and test side by side and closes with the count of tests
+passed and failed. `.ci/run` installs the packages it needs and calls it.
 The tools that run each step, with their versions, are listed in
 [tools/README.rst](tools/README.rst).
 
 | target | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the default, layout, smoke and ONU builds |
+| `make lint` | Verilator `-Wall` and slang on the default, layout, smoke, ONU and 25G builds |
 | `make elab` | synthesis reads each build and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | every unit test in the simulator and in Verilator, and the top-level tests in the simulator |
-| `make test-NAME`, `make test-top-NAME`, `make test-onu-NAME` | one unit test, one top-level test, one top-level test on the ONU build (`TB_TOOL=verilator` runs it in Verilator) |
+| `make test-NAME`, `make test-top-NAME`, `make test-onu-NAME`, `make test-25g-NAME` | one unit test, one top-level test, one top-level test on the ONU or 25G build (`TB_TOOL=verilator` runs it in Verilator); `make test-top-25g` runs every top-level test on the 25G build (outside CI) |
 | `make link` | the link test of an OLT and an ONU back to back in Verilator (`test-link`) and in the simulator (`test-link-sim`), and its run on a copy of the RTL with a deliberate direction-bit bug (`test-link-dirbug`) |
 | `make formal` | the SymbiYosys proofs in `dv/formal` |
 | `make mutants` | the mutant table in `dv/mutants` against its tests |
 | `make mutant-proofs` | the eqy proofs of the waived mutants (outside CI) |
-| `make coverage` | line and branch coverage of the unit tests and of the top-level tests in Verilator on the smoke, layout and ONU builds, and the test plan's cover points |
+| `make coverage` | line and branch coverage of the unit tests and of the top-level tests in Verilator on the smoke, layout, ONU and 25G builds, and the test plan's cover points |
 | `make model` | the Murphi models in `dv/murphi` (outside CI) |
 | `make load`, `make recovery` | the one-million-cycle load run and the 10,000-fault campaign, in Verilator on the default build (outside CI) |
-| `make load-onu`, `make recovery-onu` | the same on the ONU build (outside CI) |
-| `make synth` | the default build synthesized and timed at the slow corner (outside CI); `SYNTH_TOP=lve_top_onu` takes the ONU build |
+| `make load-onu`, `make recovery-onu`, `make load-25g`, `make recovery-25g` | the same on the ONU and 25G builds (outside CI; `TB_LONG_TOOL=sim` runs them in the simulator) |
+| `make synth` | the default build synthesized and timed at the slow corner (outside CI); `SYNTH_TOP=lve_top_onu` or `SYNTH_TOP=lve_top_25g` takes the ONU or 25G build |
 | `make pnr` | every unit of the layout build through synthesis, the router, the equivalence check of the routed netlist and the layout check (outside CI); `PNR_UNITS=...` picks units |
 | `make pnr-whole` | the same for the whole layout build (outside CI) |
-| `make pnr-onu` | every unit of the ONU build, the same way (outside CI); `PNR_ONU_UNITS=...` picks units |
+| `make pnr-onu`, `make pnr-25g` | every unit of the ONU or 25G build, the same way (outside CI); `PNR_ONU_UNITS=...` and `PNR_25G_UNITS=...` pick units |
 | `make eq-layout`, `make gate` | the equivalence check of an existing layout netlist, and its gate-level runs from X (outside CI) |
 | `make ecc_long` | the key store flip test for twelve rounds at two more seeds, in Verilator on the default build (outside CI) |
 
