@@ -154,40 +154,53 @@ was not rerun for this release.
 
 Each line is a miss, a part not yet built or a weakness we know of.
 
-- The ONU units were laid out on this release's RTL before the VERSION
-  value changed, which alters one constant of the register block.
+- The layout, whole-layout and ONU unit layouts, their equivalence proofs
+  and the gate-level runs were not run again on this release's RTL, in which
+  every unit changed with the wider frame fields. Their rows below are from
+  release 1.2. The 25G units were laid out on this release's RTL.
 - The equivalence proof of a netlist takes every x of the reference as a
   don't-care when the reference writer reports one. In the layout and ONU
-  builds the only x is the unreachable default of the FIFO and pending
-  counters' two-way selects, so the proof is sound there
-  (doc/microarchitecture.rst, Layout), but a new x in the RTL would be taken
-  the same way without a trace.
+  builds of release 1.2 the only x was the unreachable default of the FIFO
+  and pending counters' two-way selects (doc/microarchitecture.rst, Layout).
+  The reference of the 25G build's port control, CB generator and scheduler
+  units also reports an x, which was not traced to its line.
+- The transmit backlog of the 25G build (48 blocks for its 4 ports) rests on
+  a cycle model of the keystream path (`dv/unit/ks_sched/admission.c`, run
+  by hand) and on the simulations, not on a closed proof
+  (doc/microarchitecture.rst, 25G build).
+- The default and ONU builds' load, recovery and latency runs, and the 25G
+  build's, ran on the RTL before the frame tracker kept its successor counts
+  in registers, a change for timing only that the intake unit test and the
+  CI run cover. The 25G load and recovery runs ran in the simulator; the
+  Verilator run of `make load-25g` was not repeated on the final tree.
 - On a transmit direction, after the sink has held TREADY low, the delay line
   drains one entry a cycle, including entries of dropped fragments, so the
   output can run a few cycles behind until a gap in the input. The
   specification states this as a departure from the plan.
 - CI runs the top-level tests in the simulator on the default build and in
-  Verilator on the smoke, layout and ONU builds only, because the Verilator
-  build of the default testbench takes several minutes. The default build
-  runs in Verilator in `make load`, `make recovery` and `TB_TOOL=verilator`.
-- The Murphi protocol model never runs US traffic and zeroize together, and
-  checks liveness only without both. The pipeline model leaves out frame
-  counts that go down after a switch, the broadcast context and a second
-  ONU. Neither model includes the ONU's roles, the scrubber, repairs or
-  poisoning; those rules were checked by the unit and top-level tests and by
-  the merge search `dv/unit/port_ctrl/merge_wait.c`, which is run by hand.
+  Verilator on the smoke, layout, ONU and 25G builds. The 25G build runs 15
+  of its tests there, and all of them in the simulator only outside CI
+  (`make test-top-25g`). The default build runs in Verilator in `make load`,
+  `make recovery` and `TB_TOOL=verilator`.
+- The Murphi models were not changed for this release. The protocol model
+  never runs US traffic and zeroize together, and checks liveness only
+  without both. The pipeline model leaves out frame counts that go down
+  after a switch, the broadcast context and a second ONU. Neither model
+  includes the ONU's roles, the scrubber, repairs, poisoning or the merge's
+  transmit age rule; those rules were checked by the unit and top-level tests
+  and by the merge search `dv/unit/port_ctrl/merge_wait.c`, which is run by
+  hand.
 - The burst test changes no frame length in the middle of a frame and
   combines no burst error with a header, descriptor or length fault on the
   same fragment.
-- The CB generator has no unit testbench of its own and is tested at the top.
-- Frame counts must stay below 2^48 - 1, where the reuse guard's carry would
-  wrap.
-- The check stage and the repair's two empty merge cycles take block 0's
-  slack on transmit from 8 cycles to 4, and the worst merge wait of a
-  transmit op from 2 cycles to 5 (doc/microarchitecture.rst, key store
-  protection). The load and latency runs meet every deadline at the
-  scrubber's shortest interval with forced repairs, but with half the margin
-  of release 1.0.
+- The CB generator has no unit testbench of its own. A 25G transmit CB
+  generator runs inside the scheduler's unit bench, and the rest is tested
+  at the top.
+- The check stage and the repair's two empty merge cycles took block 0's
+  transmit slack from 8 cycles to 4 in release 1.1. This release takes one
+  cycle back in every build (5 at 10G), and the 25G build keeps 3 at its
+  receive contract with the merge's transmit age rule
+  (doc/microarchitecture.rst, 25G build).
 - A scrub read or repair can wait up to 75 cycles for a merge cycle when
   software issues commands to one port at the bus's full rate with both
   lanes at their contract rate, so the specification states 80 cycles where
@@ -201,15 +214,12 @@ Each line is a miss, a part not yet built or a weakness we know of.
   cases that fit one context (the OLT rounds need six ONUs). The port
   control unit test poisons and repairs rows 0, 1, 256 and 257 of a one-ONU
   store.
-- In the ONU load run the US transmit input offers 89.7 % of line rate,
+- In the ONU load run the US transmit input offers less than line rate,
   because its bursts are separated by idle gaps. US TREADY was never low in
   that run, so the stretches of one-beat bursts did not meet backpressure
   there; the port control and intake unit tests cover that case.
-- A command that names a unicast ONU the build lacks is refused by the
-  register block, and port control refuses it again. Port control's check
-  is reached only in its unit test.
 - The link test checks the transmit outputs' timing only as no earlier than
-  48 cycles.
+  48 cycles, and runs only the 10G builds.
 - The port control unit test reads key store internals by name, so a
   renamed signal there breaks the test's build, not its checks.
 
