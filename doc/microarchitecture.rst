@@ -1164,6 +1164,46 @@ the layout build, the references of port control, CB generator and keystream
 scheduler hold the constant x of the FIFO and pending counters and were
 proved with x as a don't-care. The others were proved with x left free.
 
+25G build layout
+~~~~~~~~~~~~~~~~
+
+The 25G build synthesizes to about 823,000 cells, so its units are laid out
+one by one as well, from the same ``syn/config.mk``, ``syn/lve.sdc`` and unit
+tops, to the same criteria. ``make pnr-25g`` runs every unit and
+``PNR_25G_UNITS`` narrows the list. The runs read ``syn/units/lve_unit_25g.f``,
+which defines ``LVE_UNIT_CFG`` as ``LVE_CFG_25G``, and keep their own folders
+(``synth-25g``, ``pnr-25g`` and ``eq-25g``). The AES pipeline is the layout
+build's and is not laid out again. The CB generator and combine tops take the
+transmit direction (DS), whose delay FIFO and ring go to 5 register files,
+and the intake stays on US, whose window contract and 24-entry storage are
+new.
+
+The rows come from ``make pnr-25g`` on this release's RTL. Port control, the
+scheduler, statistics and registers ran once, and the intake, CB generator
+and combine unit again after their last RTL change, with the same columns as
+the tables above.
+
+==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
+run         cells    macros  setup WC  hold WC  setup BC  hold BC  DRC   hold  core area    wall
+                                                                         bufs  (um^2)       (s)
+==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
+intake      4,333    0       178.77    6.18     865.72    8.30     0     39    1,316.8      241
+port_ctrl   43,097   11      184.71    15.39    843.78    10.42    0     399   29,589.8     266
+cb_gen      19,554   0       411.03    33.82    949.05    18.22    0     1     6,750.4      152
+ks_sched    36,558   0       219.24    20.25    844.42    11.60    0     407   10,935.1     181
+combine     20,656   5       486.07    41.00    1,088.43  16.87    0     179   9,936.9      192
+err_stats   45,790   0       240.55    22.40    867.03    14.29    0     70    18,481.0     490
+regs        8,166    0       231.68    19.21    721.28    12.20    0     87    2,449.4      124
+==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
+
+Every run meets every criterion, and the layout check passed on all 7
+units. No unit had a hold miss at BC before the repair, and at most 1.1 % of
+a unit's cells are hold buffers. The equivalence check proved every routed
+netlist equal to its RTL. The references of port control, the CB generator
+and the scheduler report a constant x, as in the other builds, and were
+proved with x as a don't-care. Wall times were taken while synthesis,
+simulations and CI runs shared the machine.
+
 Synthesis warnings
 ------------------
 
