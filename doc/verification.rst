@@ -367,8 +367,8 @@ from that binary with its own ``+LVE_TEST`` and seed. The default build
 ``make test-top-NAME TB_TOOL=verilator``, and the ONU build
 (``build/tb/verilator-onu``) serves ``make load-onu``, ``make recovery-onu`` and
 ``make test-onu-NAME TB_TOOL=verilator``. The smoke, layout and ONU coverage
-builds (``build/tb/coverage-smoke``, ``-layout`` and ``-onu``) serve the
-top-level runs of ``make coverage``, which CI runs. CI does not build the
+builds (``build/tb/coverage-smoke``, ``-layout``, ``-onu`` and ``-25g``) serve
+the top-level runs of ``make coverage``, which CI runs. CI does not build the
 default configuration in Verilator, because of its build time.
 
 Every build keeps ``--assert``. To cut the build time we use:
@@ -395,7 +395,16 @@ layout    2 ports, 2 pipelines, coverage    185 s       1 to 9 s at 20,000 cycle
 smoke     1 port, 1 pipeline, coverage      109 s       1 to 6 s at 20,000 cycles
 onu       ONU build, coverage               167 to      2 to 8 s at 20,000 cycles
                                             321 s
+25g       25G build                         466 to      load (1,000,000 cycles) 1,368 s,
+                                            618 s       recovery 1,296 s
+25g       25G build, coverage, AES left     1,083 s     13 to 43 s at 20,000 cycles
+          out of the coverage data
 ========  ================================  ==========  ====================================
+
+The 25G builds' times were taken at a load average of 13 to 25 while the
+other builds, syntheses and layouts shared the machine. In the simulator the
+25G load and recovery runs took 142 s and 138 s, so ``TB_LONG_TOOL=sim`` is
+the quicker way to run them.
 
 On this release's RTL, with NPROC=4 and a load average of about 10, the
 default build took 244 s, and its latency, load and recovery runs 6 s, 477 s
