@@ -434,8 +434,11 @@ average of about 18. We kept Verilator's default optimization level for the
 unit tests. At ``-O0`` the largest file compiled in 88 s instead of 141 s,
 but a seed ran 44 s instead of 6 s.
 
-``.ci/run`` on a clean clone with an empty HOME took 1,651 s with NPROC left
-at the core count (8) on an otherwise idle machine, and 1,380 s before the
+``make ci`` runs its seven steps side by side. On this release's RTL,
+``.ci/run`` on a clean clone with an empty HOME took 1,661 s while the long
+runs, syntheses and layouts of the release shared the machine at a load
+average of about 20. Release 1.2 took 1,651 s with NPROC left at the core
+count (8) on an otherwise idle machine, and 1,380 s before the
 ONU build's poisoning test and the link test's simulator runs were added. Release 1.1 took 2,238 s
 while other runs shared the machine, and the release before key store
 protection 828 s.

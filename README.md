@@ -114,9 +114,11 @@ The tools that run each step, with their versions, are listed in
 | `make eq-layout`, `make gate` | the equivalence check of an existing layout netlist, and its gate-level runs from X (outside CI) |
 | `make ecc_long` | the key store flip test for twelve rounds at two more seeds, in Verilator on the default build (outside CI) |
 
-A clean clone with an empty HOME passed `.ci/run` in 27 minutes 31 seconds
-on 8 cores with nothing else running (`test`: 126 passed, 0 failed; `make
-link`: 5 passed).
+A clean clone with an empty HOME passed `.ci/run` in 27 minutes 41 seconds
+on 8 cores while load, synthesis and layout runs shared the machine at a load
+average of about 20 (`test`: 133 passed, 0 failed; 73 top-level coverage
+runs; `make link`: 5 passed; `make mutants`: 53 passed). Its time on an idle
+machine was not measured for this release.
 
 ## Measured results
 
