@@ -797,8 +797,9 @@ Order where requests meet
 * Frame marks, fragments and commands of one port are seen in one order. A
   command compares against the confirmed frame counts of the marks and
   fragments ordered before it.
-* DS and US of one port share the merge, which ranks receive first, but no
-  outcome depends on their relative order.
+* DS and US of one port share the merge, which ranks receive first unless
+  the transmit op has waited more than 5 cycles, but no outcome depends on
+  their relative order.
 * Two commands never meet, because the next command is refused while one is
   busy.
 * A classifier lookup and an update of the same row: the lookup sees the old
