@@ -124,33 +124,35 @@ machine was not measured for this release.
 
 Targets are the requirements'. Each figure names the make target and the
 build that measured it (default: 8 ports and 4 pipelines, layout: 2 and 2,
-smoke: 1 and 1, all OLT; onu: the ONU build). Figures are on this release's
-RTL unless the row says otherwise.
+smoke: 1 and 1, all OLT with 8-byte beats; onu: the ONU build; 25g: 4 ports
+and 5 pipelines with 16-byte beats). Figures are on this release's RTL
+unless the row says otherwise.
 
 | figure | target | measured | make target, build |
 | --- | --- | --- | --- |
-| Latency, unbackpressured beats | 48 cycles, no variation | 48 min, 48 max over 34,739 beats; 48 over all 3,169,075 beats of the load run; both with the scrubber at its shortest interval and repairs forced by single flips | `make test-top-latency TB_TOOL=verilator` and `make load`, default, Verilator |
-| Latency, ONU build, both directions | 48 cycles, no variation | 48 min, 48 max over 1,782 beats, with US bursts after idle gaps; 48 over all 384,568 beats of the ONU load run; both with repairs forced by single flips | `make test-onu-latency TB_TOOL=verilator` and `make load-onu`, onu, Verilator |
-| Load: 16 port-directions at line rate, 16-byte fragments, 1,000,000 cycles | no US stall, no deadline miss | 100.0 % of line rate offered on all 16; 0 deadline misses; no US drop; 1,558,916 blocks issued for 1,558,916 needed, every one recorded for the reuse rule and none used twice | `make load`, default, Verilator, seed 1 |
-| Load, ONU build: both directions at line rate on 16-byte fragments, US in bursts with gaps, 1,000,000 cycles | no receive stall, no deadline miss | DS (receive) 100.0 % of line rate, US (transmit) 89.5 % in bursts separated by up to 24 idle line words, with 409 stretches of one-beat bursts at a packet every two cycles; 0 deadline misses; no DS contract error; 189,589 blocks issued for 189,589 needed, all recorded for the reuse rule | `make load-onu`, onu, Verilator, seed 1 |
-| Pipeline occupancy under load | reported | 39.1 % on each of the 4 pipelines (default); 19.1 % on the ONU's one pipeline | `make load`, `make load-onu`, Verilator |
-| Recovery after 10,000 injected input faults | at least 99 % of ports correct at the next fragment | default: 17,792 of 17,792 probes correct (100 %); onu: 17,649 of 17,649 (100 %); all 10,000 faults injected in each | `make recovery`, `make recovery-onu`, Verilator, seed 7 |
-| DS throughput, one port, long encrypted fragments | one beat a cycle | one beat a cycle, TREADY never low | `make test-top-throughput`, default, simulator |
-| Scrub pass at full load | within the specification's bound, 258 (max(N, 7) + 80) cycles | every port's passes within the bound at intervals 16 and 1, with all 16 port-directions at line rate | `make test-top-ecc_scrub_rate`, default, simulator |
-| Clock, slow corner (ASAP7 RVT, SS), synthesis | 533 MHz (1.876 ns) | default: met with 98 ps to spare by the synthesis estimate of the layout, 1,296,727 cells, 325,924 registers, 104 macros; onu: met with 38 ps, 177,108 cells, 43,966 registers, 2 macros | `make synth`, default; `make synth SYNTH_TOP=lve_top_onu`, onu |
-| Layout at 533 MHz per unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | met by all 8 units of the layout build (worst setup slack 209.55 ps at WC in port control, worst hold slack 5.32 ps at WC in the intake, hold buffers at most 1.7 % of a unit's cells) and by all 7 units of the ONU build (worst setup 142.11 ps at WC, worst hold 5.93 ps at WC) (doc/microarchitecture.rst, Layout) | `make pnr`, layout; `make pnr-onu`, onu |
-| Layout at 533 MHz, whole layout build | reported | met: every net routed, no router DRC violation, setup slack 186.85 ps at WC, hold slack 12.58 ps at BC, 1,993 hold buffers in 398,005 cells, 26 macros | `make pnr-whole`, layout |
-| Equivalence of the routed netlists | proved | every routed netlist of those runs proved equal to its RTL: the 8 layout units and 7 ONU units each in about a minute or less, the whole layout build in about 3 minutes | `make pnr`, `make pnr-whole`, `make pnr-onu` |
-| Gate level, from X | one top-level test passes; control outputs known after reset | synthesized and routed netlists of the whole layout build: the random test of `test-top-layout` passes on both (63,762 checks each) and every control output is known after reset (9,363 checks each) | `make gate`, layout |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover bin | lines 98.5 % (1,970 of 1,999), branches 92.8 % (14,870 of 16,024); 168 of 168 cover bins hit, 9 more marked unreachable with a reason; 26 of 26 cover properties of the RTL hit | `make coverage`, unit tests and smoke, layout and onu in Verilator |
-| Mutants | every one killed, at most two waived | 44 of 46 killed, 2 waived as equivalent, both proved by eqy (10 rows drawn from this release's role lines) | `make mutants`, `make mutant-proofs` |
-| Formal proofs | pass | 8 of 8 jobs proved (ordering, credits, reuse-freedom at 2 ONUs and at the ONU build's one, grants, fail-closed combine on the OLT and on the ONU build's transmit direction, the key store code over every key, row pair and flip pair) | `make formal` |
-| Link test, OLT and ONU back to back | every payload back unchanged or counted once as the model predicts; no keystream block repeats | 2 seeds pass in Verilator and in the simulator, about 5,100 keystream blocks checked in each run, none repeated; the deliberate direction-bit bug on a copy of the RTL is caught (214 repeats) | `make link`, smoke and onu |
-| Murphi models | no error within 5 minutes | 5 runs, no error, the longest 3.3 minutes (5.7 million states), on the models as they stand | `make model` |
+| Latency, unbackpressured beats | 48 cycles, no variation | 48 min, 48 max over 34,652 beats on both directions; 48 over all 3,169,200 beats of the load run; both with the scrubber at its shortest interval and repairs forced by single flips | `make test-top-latency TB_TOOL=verilator` and `make load`, default, Verilator |
+| Latency, ONU build, both directions | 48 cycles, no variation | 48 min, 48 max over 1,909 beats, with US bursts after idle gaps; 48 over all 382,855 beats of the ONU load run; both with repairs forced by single flips | `make test-onu-latency TB_TOOL=verilator` and `make load-onu`, onu, Verilator |
+| Latency, 25G build, both directions | 48 cycles, no variation | 48 min, 48 max over 9,248 beats; 48 over all 2,243,708 unheld beats of the 25G load run | `make test-25g-latency` and `make load-25g TB_LONG_TOOL=sim`, 25g, simulator |
+| Load: 16 port-directions at line rate, 16-byte fragments, 1,000,000 cycles | no US stall, no deadline miss | 100.0 % of line rate offered on all 16; 0 deadline misses; no US drop; 1,558,971 blocks issued for 1,558,971 needed, every one recorded for the reuse rule and none used twice | `make load`, default, Verilator, seed 1 |
+| Load, ONU build: both directions at line rate on 16-byte fragments, US in bursts with gaps, 1,000,000 cycles | no receive stall, no deadline miss | DS (receive) 100.0 % of line rate, US (transmit) 88.9 % offered in bursts separated by idle line words, with 400 stretches of one-beat bursts at a packet every two cycles; 0 deadline misses; no DS contract error; 188,748 blocks issued for 188,748 needed, all recorded for the reuse rule | `make load-onu`, onu, Verilator, seed 1 |
+| Load, 25G build: 8 port-directions at 25 Gb/s on 16-byte fragments, 1,000,000 cycles, with 84 transmit surges after idle gaps, 89 stretches of 8-byte receive fragments at the contract rate and 92 of realigned tails | no receive stall or contract error, no deadline miss, every transmit output at line rate | receive 100.0 % of line rate offered and carried on all 4 ports; transmit 100.6 to 100.7 % offered and carried; 0 deadline misses; no contract error; 2,199,251 blocks issued for 2,199,251 needed, all recorded for the reuse rule | `make load-25g TB_LONG_TOOL=sim`, 25g, simulator, seed 1 |
+| Pipeline occupancy under load | reported | 39.1 % on each of the 4 pipelines (default); 19.0 % on the ONU's one pipeline; 25G: 44 % on average, 91.2, 69.8, 40.5, 15.5 and 3.4 % on pipelines 0 to 4, which take grants by rank | `make load`, `make load-onu` (Verilator), `make load-25g` (simulator) |
+| Recovery after 10,000 injected input faults | at least 99 % of ports correct at the next fragment | default: 17,867 of 17,867 probes correct (100 %); onu: 17,724 of 17,724 probes correct (100 %); 25g: 17,915 of 17,915 (100 %); all 10,000 faults injected in each | `make recovery`, `make recovery-onu` (Verilator), `make recovery-25g TB_LONG_TOOL=sim` (simulator), seed 7 |
+| DS throughput, one port, long encrypted fragments | one beat a cycle | default: one beat a cycle, TREADY never low; 25g: 15,643 of 15,643 beats offered accepted in 16,000 cycles, a beat a cycle, with a block per beat | `make test-top-throughput`, default; `make test-25g-throughput`, 25g; simulator |
+| Scrub pass at full load | within the specification's bound, 258 (max(N, 7) + 80) cycles | every port's passes within the bound at intervals 16 and 1, with all 16 port-directions at line rate | `make test-top-ecc_scrub_rate`, default, simulator (CI) |
+| Clock, slow corner (ASAP7 RVT, SS), synthesis | 533 MHz (1.876 ns) | default: met with 98 ps to spare by the synthesis estimate of the layout, 1,312,091 cells, 328,526 registers, 104 macros (release 1.2: 1,296,727 cells, 325,924 registers, 98 ps); onu: met with 12 ps, 178,210 cells, 44,270 registers, 2 macros; 25g: met with 103 ps, 827,254 cells, 192,673 registers | `make synth`, default; `make synth SYNTH_TOP=lve_top_onu`, onu; `make synth SYNTH_TOP=lve_top_25g`, 25g |
+| Layout at 533 MHz per unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 25g, this release's RTL: met by all 7 units (worst setup slack 178.77 ps at WC in the intake, worst hold slack 6.18 ps at WC in the intake, hold buffers at most 1.1 % of a unit's cells). Release 1.2's RTL: met by all 8 units of the layout build (worst setup 209.55 ps, worst hold 5.32 ps, both at WC) and all 7 units of the ONU build (worst setup 142.11 ps, worst hold 5.93 ps) (doc/microarchitecture.rst, Layout) | `make pnr-25g`, 25g; `make pnr`, layout; `make pnr-onu`, onu |
+| Layout at 533 MHz, whole layout build | reported | release 1.2's RTL: met, every net routed, no router DRC violation, setup slack 186.85 ps at WC, hold slack 12.58 ps at BC, 1,993 hold buffers in 398,005 cells, 26 macros; not run on this release's RTL | `make pnr-whole`, layout |
+| Equivalence of the routed netlists | proved | every routed netlist of those runs proved equal to its RTL: the 7 units of the 25G build on this release's RTL; the 8 layout units, 7 ONU units and the whole layout build on release 1.2's | `make pnr-25g`, `make pnr`, `make pnr-whole`, `make pnr-onu` |
+| Gate level, from X | one top-level test passes; control outputs known after reset | release 1.2's RTL: synthesized and routed netlists of the whole layout build passed the random test of `test-top-layout` (63,762 checks each) and every control output was known after reset (9,363 checks each); not run on this release's RTL | `make gate`, layout |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover bin | lines 98.1 % (2,033 of 2,073), branches 93.1 % (19,474 of 20,915); 168 of 168 cover bins hit, 9 more marked unreachable with a reason; 25 of 25 cover properties of the RTL hit. The 25G build's data leaves out the AES pipeline, which is the same RTL in every build | `make coverage`, unit tests and smoke, layout, onu and 25g in Verilator |
+| Mutants | every one killed, at most two waived | 52 of 53 killed, m35 waived as equivalent and proved again by eqy on this release's RTL; 10 rows drawn from this release's new lines, all killed; m09, m45 and m53 left the table because their lines are gone | `make mutants`, `make mutant-proofs` |
+| Formal proofs | pass | 11 of 11 jobs proved (ordering, credits at the 10G and 25G depths, reuse-freedom with the 16-bit index at 2 ONUs and at the ONU build's one, grants at queues of 2 and 3, fail-closed combine on the OLT, on the ONU build's transmit direction and on 16-byte beats, the key store code over every key, row pair and flip pair) | `make formal` |
+| Link test, OLT and ONU back to back | every payload back unchanged or counted once as the model predicts; no keystream block repeats | 2 seeds pass in Verilator and in the simulator, 5,060 to 5,237 keystream blocks checked in each run, none repeated, with half the frames spread over 524,280 bytes; the deliberate direction-bit bug on a copy of the RTL is caught (75 repeats) | `make link`, smoke and onu |
+| Murphi models | no error within 5 minutes | not rerun for this release; an earlier release's run: 5 runs, no error, the longest 3.3 minutes (5.7 million states) | `make model` |
 
-The Murphi models were not changed or rerun for this release, and they model
-the OLT's roles only. The second opinion of the simulator on the long runs
-was not rerun for this release.
+The Murphi models model the OLT's 10G roles only. The second opinion of the
+simulator on the 10G long runs was not rerun for this release.
 
 ## Known issues
 
