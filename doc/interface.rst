@@ -583,6 +583,223 @@ zeroize of that port is accepted. A load that is refused leaves it armed. A
 write to ECC_INJECT replaces the setting. A write while a key load of the
 armed port is busy gives that load either setting.
 
+Key derivation and message integrity
+------------------------------------
+
+The engine holds one 128-bit session key per unicast ONU context and derives
+the data keys of that context from it, so no data key crosses the bus. It
+also computes and checks the integrity code (MIC) of management messages
+under an integrity key that it derives from the same session key. An OLT
+build and an ONU build that hold the same session key and are given the
+same context derive the same keys. These functions sit in one management
+crypto unit with its own iterative AES-128 core, and are reached only
+through the commands and registers below. The fragment path is not changed
+by them.
+
+Every key and MIC here is AES-CMAC as NIST SP 800-38B and RFC 4493 define it.
+Blocks are 16 bytes with byte 0 as the most significant byte, as for the
+counter block.
+
+Session keys
+~~~~~~~~~~~~
+
+Session key rows are numbered ``port * ONUs + ONU`` (1,024 rows in the
+default build, 256 in the layout build, 128 in the smoke build, 512 in the
+25G build and 1 in the ONU build). The broadcast context has no session key.
+Each row has a valid bit and a poisoned bit, both clear after reset.
+
+A session-key load (opcode 8) writes KEY0 to KEY3 into the row of the
+context named by MC_TARGET, sets its valid bit and clears its poisoned bit.
+A zeroize of a port clears the valid and poisoned bits of every row of that
+port, and overwrites the rows themselves before the command ends.
+
+A row is stored with the key store's code: two (72,64) extended Hamming
+codewords in the stored layout of a key row, 144 positions, even positions in
+half 0 and odd positions in half 1. The row number is 10 bits wide here and
+enters the Hamming check bits through the maps in the table below. A read of
+a row with the check bits of another row is always uncorrectable.
+
+=====  ==================================================
+half   row bits of Hamming check bits 0 to 6
+=====  ==================================================
+0      {0, 7}, {1, 7}, {2, 8}, {3, 8}, {4}, {5}, {6, 9}
+1      {1, 8, 9}, {1, 7}, {0, 6}, {0, 5}, {4}, {3}, {2}
+=====  ==================================================
+
+Every command that uses a session key reads its row first:
+
+* a row that is not valid gives result no session key, and nothing is read;
+* a poisoned row gives result session key uncorrectable, and nothing is read;
+* a clean or corrected read is used, a corrected read is counted and its row
+  is written back with the corrected codeword;
+* an uncorrectable read poisons the row, is counted, and gives result
+  session key uncorrectable.
+
+So once a row has two flipped bits in one half, every later command on it
+ends with session key uncorrectable until a session-key load or a zeroize,
+whether the scrub or a command read it first.
+
+Scrub of the session-key store
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A background scrub visits the rows from 0 up, one row every ``max(N, 4)``
+cycles, where ``N`` is ECC_CTRL.interval (0 acts as 1), and counts a pass
+in SK_SCRUB_PASSES after it has visited the last row. It visits only while
+no command of opcodes 8 to 11 or zeroize is in the unit and ECC_CTRL.enable
+is set, and it holds its place otherwise. A visit to a row that is not valid
+reads and counts nothing. A visit to a valid row is a scrub step of at most
+4 cycles: it reads the row, checks it, and writes the corrected codeword
+back when the read is corrected, or poisons the row when it is
+uncorrectable. A poisoned row is not read again.
+
+A scrub step is atomic with respect to commands. A CMD write that arrives
+during a step is accepted as usual and the command starts when the step has
+ended, at most 4 cycles later, so a write-back always lands before the
+command reads or writes the row. With no command in between, a pass takes
+exactly ``R * max(N, 4)`` cycles for ``R`` rows, and a test may rely on each
+row having been visited within two passes.
+
+Counting:
+
+* SK_CORR adds one for each corrected read of a valid row, by a command or
+  the scrub. A row with one flipped bit per half is repaired by the first
+  read and counted once.
+* SK_UNCORR adds one for each poisoning, so once per row and load.
+* Both saturate at 2^32 - 1. Each counted event sets SK_LAST and
+  IRQ_STATUS[14] (corrected) or [15] (poisoned), as key store events do.
+  Which of a command and the scrub reads a flipped row first is free, and so
+  is the source that SK_LAST shows for it.
+
+ECC_INJECT with [28] set arms the next session-key load of the port it
+names instead of that port's next key load. The written row is the codeword
+XOR the positions enabled, as for a key load. The load disarms it, and so
+does a zeroize of that port. A session-key load that is refused leaves it
+armed.
+
+Derivation
+~~~~~~~~~~
+
+A key derive (opcode 9) computes the data key
+
+    ``Kd = CMAC(SK, LABEL_DATA || C)``
+
+where ``SK`` is the session key of the context named by MC_TARGET,
+``LABEL_DATA`` is the byte 0x01 and ``C`` the 15 bytes of MC_CTX0 to MC_CTX3,
+byte 0 of the block being the label. It then performs exactly a key load of
+``Kd`` into the slot named by MC_TARGET: the key load's refusals (zeroizing,
+in use, pending, grace) and results, and its effects (valid and fresh set,
+high-water marks cleared, an armed key store injection used). The derived key
+never reaches a register that the bus can read, and KEY0 to KEY3 are left as
+they are. The engine gives the context no meaning, and the block holds no port
+or ONU index, so the two ends of a link may number their contexts
+differently.
+
+Message integrity
+~~~~~~~~~~~~~~~~~
+
+The integrity key of a context is ``Ki = CMAC(SK, LABEL_MIC || 0^15)``, with
+``LABEL_MIC`` the byte 0x02. It is derived again by each message command and
+never stored. The MIC of a message ``M`` of ``n`` bytes (0 to 2,048) in line
+direction ``d`` is the most significant 4 or 8 bytes of
+
+    ``CMAC(Ki, H || M)``
+
+where the header block ``H`` has byte 0 equal to ``d`` (0 DS, 1 US), bytes 1
+and 2 equal to ``n`` (byte 1 most significant) and bytes 3 to 15 zero. ``H || M``
+is at least one block, so a message of 0 bytes is the complete block ``H``.
+
+The message sits in the message buffer, byte ``i`` at buffer byte ``i``. The
+buffer holds 2,048 bytes as 512 words at offsets 0x800 to 0xFFF, byte ``4w``
+in [31:24] of word ``w`` as for the key registers. Bytes past ``n`` are not
+read.
+
+* MIC generate (opcode 10) writes the MIC to MIC0 (bytes 0 to 3, byte 0 in
+  [31:24]) and MIC1 (bytes 4 to 7), and MIC1 is written zero for a 4-byte
+  MIC. It ends with ok.
+* MIC check (opcode 11) compares the MIC with MIC0, and MIC1 too for an
+  8-byte MIC, as they were at the CMD write. It ends with ok on a match, and
+  otherwise with MIC mismatch, which also adds one to MIC_FAILS (saturating
+  at 2^32 - 1) and sets IRQ_STATUS[16]. MIC0 and MIC1 are not changed.
+
+Access rules
+~~~~~~~~~~~~
+
+A secure privileged access has PPROT[0] set and PPROT[1] clear. Only such an
+access may:
+
+* read or write MC_TARGET, MC_MSG, MC_CTX0 to MC_CTX3, MIC0, MIC1 and the
+  message buffer;
+* write KEY0 to KEY3;
+* write CMD with opcode 5 to 11 (key load, announce, zeroize, session-key
+  load, derive, MIC generate, MIC check).
+
+Any other such access ends with PSLVERR and has no effect, and a read returns
+zero. The CMD writes of opcodes 1 to 4 and every other register keep their
+rules.
+
+The arguments of opcodes 8 to 11 are taken from MC_TARGET, MC_MSG, MC_CTX0 to
+MC_CTX3 and (for a check) MIC0 and MIC1 at the CMD write, and CMD[10:8] is
+ignored for these opcodes. A later write to an argument register does not
+change a command that has started.
+
+Each key register has a written bit, set by a write to it and cleared with
+the register. A key load (5) or a session-key load (8) whose CMD write finds
+any of the four written bits clear ends with bad argument. The key registers
+and their written bits clear when a key load or a session-key load ends,
+whatever its result, including bad argument.
+
+Opcodes 8 to 11 also end with bad argument, at the CMD write, when MC_TARGET
+names a port at or above CONFIG.ports, the broadcast context, or an ONU at or
+above the build's ONUs (every ONU other than 0 in the ONU build), and opcodes
+10 and 11 when MC_MSG.length is above 2,048.
+
+Commands 8 to 11 are commands like the others: one command at a time in the
+whole engine, busy until done, and a CMD write while busy ends with PSLVERR.
+The one exception is a secure privileged zeroize CMD write while a MIC
+generate or MIC check runs. It is accepted: the message command ends at once
+with result aborted (shown in MC_RESULT, and MIC0, MIC1 and MIC_FAILS are not
+changed), the core is cleared, and the zeroize runs as usual. CMD_STATUS then
+shows the zeroize.
+
+While a message command runs, and while the buffer is cleared out of reset,
+every access to the buffer ends with PSLVERR and has no effect. A write to
+MIC0 or MIC1 while a message command runs also ends with PSLVERR.
+
+Timing
+~~~~~~
+
+Times are from the CMD write's access phase to the cycle in which CMD_STATUS
+shows done, with no scrub step at the CMD write (add at most 4 cycles for
+one).
+
+=====================  ====================================================
+command                ends within
+=====================  ====================================================
+session-key load       16 cycles
+key derive             60 cycles more than a key load of the same slot
+MIC, ``n`` bytes       ``120 + 24 * ceil(n / 16)`` cycles: 192 for 48 bytes,
+                       3,192 for 2,048 bytes
+zeroize                when the port's key sweep has ended and, at most
+                       ``ONUs + 8`` cycles after the CMD write, its session
+                       rows have been overwritten
+=====================  ====================================================
+
+These hold with the fragment path idle or at full load, because the unit
+shares nothing with it except the key load of a derive.
+
+Self-test
+~~~~~~~~~
+
+Out of reset the unit runs the two AES-CMAC examples of RFC 4493 with a
+16-byte and a 40-byte message (Examples 2 and 3) through its core, so that
+both subkeys are checked, and clears the message buffer to zero in 256
+cycles. Both run beside the pipelines' test and the clearing sweep. STATUS.ready
+stays low until they have finished, and a failure keeps the engine in the
+failed state of a pipeline failure (STATUS[2] and IRQ_STATUS[12]).
+
+The core's state, key, subkey and chaining registers are cleared at the end of
+every command, by an abort and by reset.
+
 Counter blocks and keystream
 ----------------------------
 
@@ -644,7 +861,7 @@ effect. Reads of write-only registers return zero. The C header
 offset  name             type  fields
 ======  ===============  ====  =======================================================================
 0x000   ID               RO    0x4C564530
-0x004   VERSION          RO    0x00010300
+0x004   VERSION          RO    0x00010400
 0x008   CONFIG           RO    [3:0] ports, [7:4] pipelines, [8] role (0 OLT, 1 ONU), [14:10] beat
                                width in bytes (8 or 16)
 0x00C   STATUS           RO    [0] ready, [1] self-test done, [2] self-test failed, [3] command busy,
@@ -657,11 +874,12 @@ offset  name             type  fields
 0x01C   RX_POLICY        RW    [7:1] receive, per class 1 to 7: 1 drops, 0 flags and passes; other
                                bits read 0
 0x020   IRQ_STATUS       W1C   [11:1] a fragment was counted in class 1 to 11, [12] self-test failed,
-                               [13] command done, [14] a key read was corrected, [15] a key slot
-                               was poisoned
-0x024   IRQ_ENABLE       RW    [15:1], irq_o is high while a bit is set in IRQ_STATUS and IRQ_ENABLE
-0x030   CMD              WO    [3:0] opcode, [10:8] port; the write starts the command
-0x034   CMD_STATUS       RO    [0] busy, [1] done, [11:8] result
+                               [13] command done, [14] a key or session-key read was corrected,
+                               [15] a key slot or session-key row was poisoned, [16] MIC mismatch
+0x024   IRQ_ENABLE       RW    [16:1], irq_o is high while a bit is set in IRQ_STATUS and IRQ_ENABLE
+0x030   CMD              WO    [3:0] opcode, [10:8] port (ignored for opcodes 8 to 11); the write
+                               starts the command; opcodes 5 to 11 secure privileged only
+0x034   CMD_STATUS       RO    [0] busy, [1] done, [12:8] result
 0x038   CMD_PORT_ID      RW    [15:0]
 0x03C   CMD_ENTRY        RW    [6:0] ONU, [8] broadcast, [9] encrypt, [12] slot (0 A, 1 B)
 0x040   CMD_FRAME_LO     RW    switch frame [31:0]
@@ -682,13 +900,33 @@ offset  name             type  fields
 0x0B0   CNT_BYTES_HI     RO    [15:0] bytes [47:32]
 0x0C0   ECC_CTRL         RW    [0] scrub enable, reset 1; [31:16] scrub interval in cycles, reset 1024
 0x0C4   ECC_INJECT       RW    [7:0] position A, [15:8] position B, [16] flip A, [17] flip B,
-                               [26:24] port, [31] armed, reset 0
+                               [26:24] port, [28] session-key store, [31] armed, reset 0
 0x100   ECC_CORR(p)      RO    at 0x100 + 16p: corrected count of port p, saturating, reset 0
 0x104   ECC_UNCORR(p)    RO    at 0x104 + 16p: uncorrectable count of port p, saturating, reset 0
 0x108   ECC_LAST(p)      RO    at 0x108 + 16p: last counted event: [8:0] row, [9] half 0 had an error,
                                [10] half 1 had an error, [12] uncorrectable, [14:13] source (0
                                fragment, 1 scrub, 2 repair), [31] an event has been recorded; reset 0
 0x10C   SCRUB_PASSES(p)  RO    at 0x10C + 16p: completed scrub passes of port p, wrapping, reset 0
+0x180   MC_TARGET        RW    [2:0] port, [14:8] ONU, [15] broadcast, [16] slot (0 A, 1 B); secure
+                               privileged only, reset 0
+0x184   MC_MSG           RW    [11:0] message length in bytes, [16] direction (0 DS, 1 US), [20] MIC
+                               length (0 four bytes, 1 eight bytes); secure privileged only, reset 0
+0x188   MC_CTX0 to 3     RW    at 0x188 + 4n: derivation block bytes 4n to 4n+3, byte 4n in [31:24];
+                               MC_CTX0[31:24] is the label's place, reads 0 and ignores writes;
+                               secure privileged only, reset 0
+0x198   MIC0             RW    MIC bytes 0 to 3, byte 0 in [31:24]; secure privileged only, reset 0
+0x19C   MIC1             RW    MIC bytes 4 to 7, byte 4 in [31:24]; secure privileged only, reset 0
+0x1A0   MC_RESULT        RO    [4:0] result of the last command of opcodes 8 to 11 to end, aborted
+                               included, [8] such a command has ended since reset; reset 0
+0x1A4   MIC_FAILS        RO    MIC mismatches, saturating, reset 0
+0x1A8   SK_CORR          RO    corrected session-key reads, saturating, reset 0
+0x1AC   SK_UNCORR        RO    session-key rows poisoned, saturating, reset 0
+0x1B0   SK_LAST          RO    last counted session-key event: [9:0] row, [10] half 0 had an error,
+                               [11] half 1 had an error, [12] uncorrectable, [13] source (0
+                               command, 1 scrub), [31] an event has been recorded; reset 0
+0x1B4   SK_PASSES        RO    completed scrub passes of the session-key store, wrapping, reset 0
+0x800   MSG(w)           RW    at 0x800 + 4w, w from 0 to 511: message buffer bytes 4w to 4w+3, byte
+                               4w in [31:24]; secure privileged only; cleared out of reset
 ======  ===============  ====  =======================================================================
 
 An RX_POLICY write applies to every fragment decided after it. A fragment is
@@ -702,7 +940,9 @@ A KEY write without PPROT[0] set (privileged) and PPROT[1] clear (secure)
 ends with PSLVERR. The key registers clear when a key load completes. Pipeline
 counters of absent pipelines read zero, and so do the ECC registers of absent
 ports. The per-port ECC registers are mapped for ports 0 to 7 (0x100 to
-0x17C), and the addresses from 0x180 up are unmapped.
+0x17C). The addresses from 0x1B8 to 0x7FC are unmapped. The access rules of
+the registers from 0x180 up, of the key registers and of CMD are given under
+key derivation and message integrity.
 
 A write to ECC_INJECT replaces all of its fields. A write with [31] set arms
 the port it names, and a write with [31] clear disarms. A write that names an
@@ -743,7 +983,13 @@ opcode  command     arguments
 4       read        port ID; the result goes to CMD_READ
 5       key load    ONU or broadcast, slot, KEY0 to KEY3
 6       announce    ONU or broadcast, target slot, switch frame
-7       zeroize     the port; done when its clearing sweep ends
+7       zeroize     the port; done when its clearing sweep ends and its session
+                    rows are overwritten
+8       SK load     MC_TARGET port and ONU, KEY0 to KEY3
+9       derive      MC_TARGET port, ONU and slot, MC_CTX0 to MC_CTX3
+10      MIC gen     MC_TARGET port and ONU, MC_MSG, the message buffer
+11      MIC check   MC_TARGET port and ONU, MC_MSG, the message buffer, MIC0,
+                    MIC1
 ======  ==========  ===========================================================
 
 A port above CONFIG.ports or an unknown opcode gives result bad argument, and
@@ -768,6 +1014,10 @@ result  name           meaning
 12      half           the previous switch is taken in one direction only
 13      grace          the previous switch's grace window is open
 14      bad argument
+15      no session     the context has no valid session key
+16      SK uncorr      the context's session-key row is poisoned
+17      MIC mismatch   MIC check found another MIC
+18      aborted        a message command ended by a zeroize (MC_RESULT only)
 ======  =============  =================================================================
 
 A key load is judged in the order zeroizing, in use, pending, grace. An
@@ -819,6 +1069,23 @@ Order where requests meet
 * Corrected counts and the poisoning of a slot that a command names follow
   the free orders under key store protection.
 * An interrupt status bit set and cleared in the same cycle stays set.
+* A CMD write during a scrub step of the session-key store: the command is
+  accepted and starts when the step ends, at most 4 cycles later, after the
+  step's write-back.
+* A zeroize CMD write during a MIC command: the MIC command ends with
+  aborted and the zeroize runs. A zeroize written during any other command
+  ends with PSLVERR.
+* A buffer access or a MIC0 or MIC1 write during a message command ends with
+  PSLVERR and has no effect.
+* A non-secure or unprivileged write of an argument register ends with
+  PSLVERR and leaves it as it was, so a secure CMD write after it uses the
+  arguments that secure software wrote.
+* A double flip in a session-key row found first by the scrub or first by a
+  command gives the same result to every command after it (session key
+  uncorrectable) and one count in SK_UNCORR. Which one found it shows only
+  in SK_LAST.
+* A reset in mid-command ends the command with no result, clears every
+  session-key valid bit, and leaves no half-written key usable.
 
 Reset and initialization
 ------------------------
@@ -833,6 +1100,8 @@ After reset the engine runs, together:
 
 * a known-answer test that encrypts the FIPS-197 Appendix C.1 block through
   every pipeline and compares the result;
+* the two AES-CMAC examples through the management unit's core, and the
+  clearing of its message buffer over 256 cycles;
 * a clearing sweep of every RAM that holds state: classifier rows and stash,
   context states, keys and high-water marks, over 256 cycles (16 in the ONU
   build). Each key row

@@ -346,25 +346,33 @@ package lve_pkg;
     CMD_CLS_READ   = 4'd4,
     CMD_KEY_LOAD   = 4'd5,
     CMD_ANNOUNCE   = 4'd6,
-    CMD_ZEROIZE    = 4'd7
+    CMD_ZEROIZE    = 4'd7,
+    CMD_SK_LOAD    = 4'd8,
+    CMD_DERIVE     = 4'd9,
+    CMD_MIC_GEN    = 4'd10,
+    CMD_MIC_CHECK  = 4'd11
   } lve_cmd_op_e;
 
-  typedef enum logic [3:0] {
-    RES_OK          = 4'd0,
-    RES_CLS_FULL    = 4'd1,
-    RES_CLS_DUP     = 4'd2,
-    RES_CLS_MISSING = 4'd3,
-    RES_KEY_IN_USE  = 4'd4,
-    RES_KEY_PENDING = 4'd5,
-    RES_KEY_GRACE   = 4'd6,
-    RES_ZEROIZING   = 4'd7,
-    RES_SW_PAST     = 4'd8,
-    RES_SW_ACTIVE   = 4'd9,
-    RES_SW_EMPTY    = 4'd10,
-    RES_SW_STALE    = 4'd11,
-    RES_SW_HALF     = 4'd12,
-    RES_SW_GRACE    = 4'd13,
-    RES_BAD_ARG     = 4'd14
+  typedef enum logic [4:0] {
+    RES_OK          = 5'd0,
+    RES_CLS_FULL    = 5'd1,
+    RES_CLS_DUP     = 5'd2,
+    RES_CLS_MISSING = 5'd3,
+    RES_KEY_IN_USE  = 5'd4,
+    RES_KEY_PENDING = 5'd5,
+    RES_KEY_GRACE   = 5'd6,
+    RES_ZEROIZING   = 5'd7,
+    RES_SW_PAST     = 5'd8,
+    RES_SW_ACTIVE   = 5'd9,
+    RES_SW_EMPTY    = 5'd10,
+    RES_SW_STALE    = 5'd11,
+    RES_SW_HALF     = 5'd12,
+    RES_SW_GRACE    = 5'd13,
+    RES_BAD_ARG     = 5'd14,
+    RES_NO_SESSION  = 5'd15,  // no valid session key for the context
+    RES_SK_UNCORR   = 5'd16,  // the session key row is poisoned
+    RES_MIC_MISMATCH = 5'd17,
+    RES_ABORTED     = 5'd18   // a message command ended by a zeroize
   } lve_result_e;
 
   typedef struct packed {
@@ -561,6 +569,101 @@ package lve_pkg;
     logic [1:0]           halves;         // halves with an error
     logic [ECC_ROW_W-1:0] row;
   } lve_ecc_ev_t;
+
+  // MANAGEMENT CRYPTO
+  // One session key per unicast context, row port * CFG.onus + ONU, with the
+  // key store's code and a 10-bit row number.
+  localparam int unsigned SK_ROW_W = 10;
+  localparam int unsigned MC_PORT_W = 3;
+  localparam int unsigned MSG_BYTES = 2048;
+  localparam int unsigned MSG_LEN_W = 12;  // 0 to 2,048 bytes
+  localparam int unsigned BUF_ROWS = MSG_BYTES / 8;  // 64-bit rows of the message buffer
+  localparam int unsigned BUF_ROW_W = 8;
+  localparam int unsigned BUF_DATA_W = 64;
+  localparam int unsigned CONTEXT_W = 120;  // derivation block bytes 1 to 15
+  localparam int unsigned MIC_W = 64;
+  localparam logic [7:0] LABEL_DATA_KEY = 8'h01;
+  localparam logic [7:0] LABEL_MIC_KEY = 8'h02;
+
+  // Row bits that enter each Hamming check bit of a session-key row, as
+  // ECC_ROW_MASKS with row bit 9 added to check 6 of half 0 and check 0 of
+  // half 1. The 14 x 10 map has full rank, so every wrong-row read gives a
+  // nonzero syndrome in some half.
+  localparam logic [SK_ROW_W-1:0] SK_ROW_MASKS[2][ECC_HAMMING_W] = '{
+      '{
+          10'b0010000001,
+          10'b0010000010,
+          10'b0100000100,
+          10'b0100001000,
+          10'b0000010000,
+          10'b0000100000,
+          10'b1001000000
+      },
+      '{
+          10'b1100000010,
+          10'b0010000010,
+          10'b0001000001,
+          10'b0000100001,
+          10'b0000010000,
+          10'b0000001000,
+          10'b0000000100
+      }
+  };
+
+  typedef enum logic [2:0] {
+    MC_SK_LOAD   = 3'd0,
+    MC_DERIVE    = 3'd1,
+    MC_MIC_GEN   = 3'd2,
+    MC_MIC_CHECK = 3'd3,
+    MC_ZEROIZE   = 3'd4
+  } lve_mc_op_e;
+
+  // A command of the management crypto unit, captured at its CMD write
+  typedef struct packed {
+    lve_mc_op_e             op;
+    logic [MC_PORT_W-1:0]   port;
+    logic [ONU_W-1:0]       onu;
+    lve_dir_e               dir;      // MIC header direction
+    logic [MSG_LEN_W-1:0]   length;   // message bytes, at most MSG_BYTES
+    logic                   mic8;     // 8-byte MIC, else 4
+    logic [CONTEXT_W-1:0]   context;  // derivation block bytes 1 to 15, byte 1 in [119:112]
+    logic [KEY_W-1:0]       key;      // session-key load
+    logic [MIC_W-1:0]       mic;      // MIC check, MIC byte 0 in [63:56]
+    lve_ecc_inject_t        inject;   // session-key load, armed for this load only
+  } lve_mc_req_t;
+
+  typedef struct packed {
+    lve_mc_op_e       op;      // the command that ended
+    lve_result_e      result;
+    logic [MIC_W-1:0] mic;     // MIC generate, zero for a 4-byte MIC's low half and otherwise
+    logic [KEY_W-1:0] key;     // key derive with result ok, zero otherwise
+  } lve_mc_rsp_t;
+
+  typedef enum logic {
+    SK_SRC_COMMAND = 1'b0,
+    SK_SRC_SCRUB   = 1'b1
+  } lve_sk_src_e;
+
+  // One counted event of the session-key store
+  typedef struct packed {
+    lve_sk_src_e         src;
+    logic                uncorrectable;  // the row was poisoned
+    logic [1:0]          halves;         // halves with an error
+    logic [SK_ROW_W-1:0] row;
+  } lve_sk_ev_t;
+
+  // Requests of the CMAC sequencer to the session-key store
+  typedef enum logic [1:0] {
+    SK_OP_READ    = 2'd0,
+    SK_OP_WRITE   = 2'd1,
+    SK_OP_ZEROIZE = 2'd2
+  } lve_sk_op_e;
+
+  typedef enum logic [1:0] {
+    SK_OK       = 2'd0,  // read: clean or corrected, key valid
+    SK_EMPTY    = 2'd1,  // read: no valid session key
+    SK_POISONED = 2'd2   // read: poisoned before, or found uncorrectable now
+  } lve_sk_status_e;
 
   // STATISTICS
   // Per port-direction and class: fragments and bytes. Bytes of ERR_NONE count
