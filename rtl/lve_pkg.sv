@@ -626,7 +626,7 @@ package lve_pkg;
     lve_dir_e               dir;      // MIC header direction
     logic [MSG_LEN_W-1:0]   length;   // message bytes, at most MSG_BYTES
     logic                   mic8;     // 8-byte MIC, else 4
-    logic [CONTEXT_W-1:0]   context;  // derivation block bytes 1 to 15, byte 1 in [119:112]
+    logic [CONTEXT_W-1:0]   context_bytes;  // derivation block bytes 1 to 15, byte 1 in [119:112]
     logic [KEY_W-1:0]       key;      // session-key load
     logic [MIC_W-1:0]       mic;      // MIC check, MIC byte 0 in [63:56]
     lve_ecc_inject_t        inject;   // session-key load, armed for this load only
