@@ -6,7 +6,8 @@ requirements and the plan. They worked concrete cases through it and
 reported faults that they could show. A second reading of the plan added
 rows S1 to S4, the review of the key store protection plan rows K1 to
 K9, the review of the ONU build plan rows O1 to O8, and the review of the
-25G build plan rows G1 to G4. Every row below is fixed in the specification
+25G build plan rows G1 to G4, and the review of the key derivation and
+message integrity plan rows C1 to C9. Every row below is fixed in the specification
 (doc/interface.rst) and the design, and names the test or run that covers it.
 The covering tests are make targets, or a case inside one.
 
@@ -358,3 +359,89 @@ The covering tests are make targets, or a case inside one.
        stays below 2^16.
      - ``test-top-max_frame`` (every build); ``test-port_ctrl`` end-of-frame
        case; ``make formal`` (reuse guard jobs with the 16-bit index)
+   * - C1
+     - Secure software places a 48-byte DS message for port 2, ONU 9 in the
+       buffer. Before its secure CMD write a non-secure master rewrites the
+       direction argument to US (or the length to 16, or the ONU to 10), and
+       the engine signs a message that software never meant.
+     - security
+     - Every argument of opcodes 8 to 11 sits in registers of their own that
+       take secure privileged accesses only, and is captured at the CMD
+       write. The buffer and MIC registers take the same accesses.
+     - ``test-top-mc_access`` (a non-secure rewrite of each argument before a
+       secure CMD write, non-secure access to every new register and
+       opcode), in every build
+   * - C2
+     - A zeroize of port 0 clears its session-key valid bits and starts its
+       sweep, a session-key load for ONU 127 is accepted, and the sweep then
+       writes the zero key into its row, which reads valid and clean.
+     - security, if reachable
+     - Not reachable as built, because one command runs at a time and the
+       zeroize command stays busy until its session rows are overwritten.
+       The specification states both.
+     - ``test-mc`` (a load after a zeroize of its port); ``test-top-mc_zeroize``
+       (a derive after a zeroize under traffic gives no session key)
+   * - C3
+     - The scrub reads row r, finds a single flip and schedules its
+       write-back. A session-key load of row r lands in the next cycle, and
+       the write-back then puts the old key back under the new valid bit.
+       After a zeroize the same race restores an erased key.
+     - security
+     - A scrub step is atomic with respect to commands. A command written
+       during a step is accepted and starts when the step ends.
+     - ``test-mc`` (a session-key load, a zeroize and a derive requested in
+       each cycle of a scrub step that repairs their row)
+   * - C4
+     - A non-secure master loads the all-zero key from the cleared key
+       registers into ONU 9's free slot B and announces a switch to it, and
+       ONU 9's DS traffic leaves under the zero key.
+     - security
+     - The CMD writes of opcodes 5 to 11 take secure privileged accesses only,
+       and a key load or session-key load is refused with bad argument unless
+       all four key registers were written since they were last cleared.
+       Existing tests write their commands as secure privileged accesses.
+     - ``test-top-mc_access`` (non-secure key load, announce and zeroize; a
+       load with the key registers not rewritten), in every build; every
+       existing test that loads keys
+   * - C5
+     - A MIC check over 2,048 bytes starts at t = 0. A zeroize written at
+       t = 100 ends with PSLVERR, and the keys stay usable for about 2,900
+       more cycles.
+     - minor
+     - A zeroize CMD write during a MIC command aborts it with result
+       aborted, clears the core and starts the zeroize.
+     - ``test-mc`` (a zeroize aborting a MIC at several points);
+       ``test-top-mc_zeroize``
+   * - C6
+     - A double flip in row r, then a derive. If the derive reads r first it
+       ends uncorrectable, and if the scrub got there first and cleared
+       valid it ends with no session key.
+     - minor
+     - A poisoned bit per session-key row, cleared by a load or a zeroize,
+       so the result is session key uncorrectable either way.
+     - ``test-mc`` (double flips found first by a command and first by the
+       scrub); ``test-top-mc_ecc``
+   * - C7
+     - A flat map of the class counters would need more than the 2,048 bytes
+       below 0x800.
+     - minor, not reachable as built
+     - None needed. The counters are read through a select register and the
+       map ends at 0x1B4, so 0x800 to 0xFFF is free for the buffer.
+     - ``test-top-mc_access`` (the unmapped range and the buffer window)
+   * - C8
+     - A 16-byte self-test vector ends on a complete block and uses K1 only,
+       so a fault in K2 passes the self-test while every MIC of a length
+       that is not a multiple of 16 is wrong.
+     - minor
+     - The self-test runs the 16-byte and the 40-byte examples of RFC 4493.
+     - ``test-mc-k2fault`` (a deliberate K2 fault on a copy of the RTL fails
+       the self-test)
+   * - C9
+     - After a derive the core's key register holds the last round key of
+       the session key, from which the key schedule runs back to the session
+       key, and the state holds the data key. A zeroize clears neither.
+     - minor
+     - The core's state, key, subkey and chaining registers are cleared at
+       the end of every command, by an abort and by a zeroize.
+     - the sequencer's assertion that they are zero while no command runs,
+       in ``test-mc`` and every top-level test
