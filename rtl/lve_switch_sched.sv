@@ -62,7 +62,7 @@ module lve_switch_sched #(
     context_t         data;
   } write_t;
 
-  localparam int unsigned CONTEXT_W = $bits(context_t);
+  localparam int unsigned CONTEXT_ROW_W = $bits(context_t);
 
   // STORAGE
   // Writes are registered and land one cycle after the switch stage. The two
@@ -75,11 +75,11 @@ module lve_switch_sched #(
   context_t bcast_q;
   context_t bcast_read_q;
   logic read_bcast_q;
-  logic [CONTEXT_W-1:0] ram_rd_data;
+  logic [CONTEXT_ROW_W-1:0] ram_rd_data;
 
   lve_ram_1r1w #(
       .DEPTH(CFG.onus),
-      .WIDTH(CONTEXT_W)
+      .WIDTH(CONTEXT_ROW_W)
   ) u_context_ram (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
