@@ -62,21 +62,23 @@ module lve_aes_pipe #(
 
   // ROUNDS
   for (genvar round = 0; round < ROUNDS; round++) begin : g_round
+    // Constant controls, so synthesis folds the round back to its fixed form
     lve_aes_round #(
-        .tag_t      (tag_t),
-        .ROUND_CONST(ROUND_CONSTS[round]),
-        .FINAL      (round == ROUNDS - 1)
+        .tag_t(tag_t)
     ) u_round (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (round_valid[round]),
-        .in_state_i (round_state[round]),
-        .in_key_i   (round_key[round]),
-        .in_tag_i   (round_tag[round]),
-        .out_valid_o(round_valid[round+1]),
-        .out_state_o(round_state[round+1]),
-        .out_key_o  (round_key[round+1]),
-        .out_tag_o  (round_tag[round+1])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .round_const_i(ROUND_CONSTS[round]),
+        .final_i      (round == ROUNDS - 1),
+        .clear_i      (1'b0),
+        .in_valid_i   (round_valid[round]),
+        .in_state_i   (round_state[round]),
+        .in_key_i     (round_key[round]),
+        .in_tag_i     (round_tag[round]),
+        .out_valid_o  (round_valid[round+1]),
+        .out_state_o  (round_state[round+1]),
+        .out_key_o    (round_key[round+1]),
+        .out_tag_o    (round_tag[round+1])
     );
   end
 

@@ -1,11 +1,12 @@
 // One AES-128 encryption round in two stages, with its round key expanded alongside.
 module lve_aes_round #(
-    parameter type        tag_t       = logic,
-    parameter logic [7:0] ROUND_CONST = 8'h01,
-    parameter bit         FINAL       = 1'b0
+    parameter type tag_t = logic
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
+    input  logic [                 7:0] round_const_i,  // taken with the stage A input
+    input  logic                        final_i,        // taken with the stage B input
+    input  logic                        clear_i,        // zero every data register
     input  logic                        in_valid_i,
     input  logic [lve_pkg::BLOCK_W-1:0] in_state_i,
     input  logic [  lve_pkg::KEY_W-1:0] in_key_i,
@@ -78,10 +79,17 @@ module lve_aes_round #(
   end
 
   always_ff @(posedge clk_i) begin
-    state_a_q <= sub_state;
-    key_a_q   <= in_key_i;
-    word_a_q  <= sub_word ^ {ROUND_CONST, {(WORD_W - BYTE_W) {1'b0}}};
-    tag_a_q   <= in_tag_i;
+    if (clear_i) begin
+      state_a_q <= '0;
+      key_a_q   <= '0;
+      word_a_q  <= '0;
+      tag_a_q   <= '0;
+    end else begin
+      state_a_q <= sub_state;
+      key_a_q   <= in_key_i;
+      word_a_q  <= sub_word ^ {round_const_i, {(WORD_W - BYTE_W) {1'b0}}};
+      tag_a_q   <= in_tag_i;
+    end
   end
 
   // STAGE B: KEY STEP
@@ -139,9 +147,15 @@ module lve_aes_round #(
   end
 
   always_ff @(posedge clk_i) begin
-    state_b_q <= (FINAL ? shifted : mixed) ^ round_key;
-    key_b_q   <= round_key;
-    tag_b_q   <= tag_a_q;
+    if (clear_i) begin
+      state_b_q <= '0;
+      key_b_q   <= '0;
+      tag_b_q   <= '0;
+    end else begin
+      state_b_q <= (final_i ? shifted : mixed) ^ round_key;
+      key_b_q   <= round_key;
+      tag_b_q   <= tag_a_q;
+    end
   end
 
   assign out_valid_o = valid_b_q;
