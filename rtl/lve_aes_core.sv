@@ -1,0 +1,159 @@
+// Iterative AES-128 encryption core on one round, two cycles a round, with its own key per block.
+module lve_aes_core
+  import lve_pkg::*;
+(
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               start_i,
+    input  logic [  KEY_W-1:0] key_i,
+    input  logic [BLOCK_W-1:0] block_i,
+    input  logic               clear_i,
+    output logic               busy_o,
+    output logic               done_o,    // one cycle, 22 cycles after start_i
+    output logic [BLOCK_W-1:0] result_o   // held until the next start or clear
+);
+
+  localparam int unsigned ROUNDS = 10;
+  localparam int unsigned LAST_STEP = 2 * ROUNDS;  // the final round's output is there
+  localparam int unsigned STEP_W = $clog2(LAST_STEP + 1);
+
+  function automatic logic [7:0] round_const(logic [STEP_W-1:0] step);
+    unique case (step >> 1)
+      0: return 8'h01;
+      1: return 8'h02;
+      2: return 8'h04;
+      3: return 8'h08;
+      4: return 8'h10;
+      5: return 8'h20;
+      6: return 8'h40;
+      7: return 8'h80;
+      8: return 8'h1b;
+      9: return 8'h36;
+      default: return 8'h00;
+    endcase
+  endfunction
+
+  // CONTROL
+  // Step s is the cycle s after the input register was loaded. The round takes its input on
+  // even steps and its output of round r shows at step 2r + 2.
+  logic                  running_q;
+  logic                  first_q;  // step 0, decoded ahead for the round input select
+  logic [  STEP_W-1:0]   step_q;
+  logic                  done_q;
+  logic                  last_step;
+
+  assign last_step = running_q && (step_q == STEP_W'(LAST_STEP));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+      first_q   <= 1'b0;
+      step_q    <= '0;
+      done_q    <= 1'b0;
+    end else if (clear_i) begin
+      running_q <= 1'b0;
+      first_q   <= 1'b0;
+      step_q    <= '0;
+      done_q    <= 1'b0;
+    end else begin
+      first_q <= start_i;
+      done_q  <= last_step;
+      if (start_i) begin
+        running_q <= 1'b1;
+        step_q    <= '0;
+      end else if (last_step) begin
+        running_q <= 1'b0;
+        step_q    <= '0;
+      end else if (running_q) begin
+        step_q <= step_q + 1'b1;
+      end
+    end
+  end
+
+  // INPUT AND RESULT REGISTERS
+  logic [BLOCK_W-1:0] state_q;
+  logic [  KEY_W-1:0] key_q;
+  logic [BLOCK_W-1:0] result_q;
+  logic [BLOCK_W-1:0] round_state;
+  logic [  KEY_W-1:0] round_key;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= '0;
+      key_q   <= '0;
+    end else if (clear_i) begin
+      state_q <= '0;
+      key_q   <= '0;
+    end else if (start_i) begin
+      state_q <= block_i ^ key_i;
+      key_q   <= key_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_q <= '0;
+    end else if (clear_i || start_i) begin
+      result_q <= '0;
+    end else if (last_step) begin
+      result_q <= round_state;
+    end
+  end
+
+  // ROUND
+  // The round is held at zero whenever it has nothing to compute, so it keeps no trace of a
+  // key between blocks.
+  logic               round_valid;
+  logic               round_tag;
+  logic [BLOCK_W-1:0] round_in_state;
+  logic [  KEY_W-1:0] round_in_key;
+
+  assign round_in_state = first_q ? state_q : round_state;
+  assign round_in_key   = first_q ? key_q : round_key;
+
+  lve_aes_round #(
+      .tag_t(logic)
+  ) u_round (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .round_const_i(round_const(step_q)),
+      .final_i      (step_q == STEP_W'(LAST_STEP - 1)),
+      .clear_i      (clear_i || !running_q || last_step),
+      .in_valid_i   (running_q && !step_q[0]),
+      .in_state_i   (round_in_state),
+      .in_key_i     (round_in_key),
+      .in_tag_i     (1'b0),
+      .out_valid_o  (round_valid),
+      .out_state_o  (round_state),
+      .out_key_o    (round_key),
+      .out_tag_o    (round_tag)
+  );
+
+  logic unused_round_tag;
+  assign unused_round_tag = round_tag;
+
+  assign busy_o   = running_q;
+  assign done_o   = done_q;
+  assign result_o = result_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  start_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !running_q && !clear_i);
+
+  round_output_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    running_q && step_q != '0 |-> round_valid == !step_q[0]);
+
+  cleared_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    clear_i |=> state_q == '0 && key_q == '0 && result_q == '0 && !running_q);
+
+  first_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) first_q == (running_q && step_q == '0));
+
+  done_pulse_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> !done_o);
+`endif
+
+endmodule
