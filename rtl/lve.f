@@ -1,6 +1,7 @@
 lve_pkg.sv
 lve_aes_pipe.sv
 lve_aes_round.sv
+lve_aes_core.sv
 lve_aes_sbox.sv
 lve_apb_regs.sv
 lve_cb_gen.sv
@@ -21,6 +22,7 @@ lve_port_ctrl.sv
 lve_port_merge.sv
 lve_ram_1r1w.sv
 lve_ram_1rw.sv
+lve_cmac.sv
 lve_reset_sync.sv
 lve_reuse_guard.sv
 lve_selftest.sv
