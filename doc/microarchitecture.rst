@@ -1299,3 +1299,164 @@ The pipeline model leaves out:
   fragments confirmed by the first fragment of a skipped frame;
 * the US drop policy (flagging only) and the decision and response output
   registers.
+
+Management crypto unit
+----------------------
+
+``lve_mc_unit`` holds the session keys and computes every AES-CMAC of the
+derive and MIC commands. It shares nothing with the fragment path. The
+register block hands it one command at a time as an ``lve_mc_req_t`` with
+every argument already checked, and takes back one ``lve_mc_rsp_t`` per
+command (two for a MIC command aborted by a zeroize).
+
+::
+
+   req_i -> lve_cmac (u_cmac) --store requests--> lve_sk_store (u_sk_store) -> ecc_o, scrub_pass_o
+              |  ^     |                              u_ram: session rows, 144 bits
+              |  |     +--rows--> u_buffer (256 x 64) <-- register block, while unlocked
+              v  |
+            lve_aes_core (u_core): one lve_aes_round, two cycles a round
+
+The unit has four parts:
+
+* ``lve_cmac``, the sequencer. It takes the command, asks the store for the
+  session key, runs the CMAC steps on the core, fetches message rows and
+  builds the response. It also runs the self-test and the buffer clear out of
+  reset.
+* ``lve_aes_core``, an iterative AES-128 encryption core built from one
+  ``lve_aes_round``. The round's constant and final flag are inputs, so the
+  pipelines tie them to constants and synthesis folds them, while the core
+  steps them.
+* ``lve_sk_store``, the session-key store with its scrub.
+* ``u_buffer``, the message buffer, one ``lve_ram_1rw`` of 256 rows of 64
+  bits, which the wrapper builds as one ``fakeram_256x64`` macro. Row ``r``
+  holds message bytes ``8r`` to ``8r + 7``, byte ``8r`` in [63:56].
+
+Storage
+~~~~~~~
+
+=========  ========================  =====================================
+build      session rows (144 bits)   built as
+=========  ========================  =====================================
+default    1,024                     12 ``fakeram_256x64`` (4 x 3)
+layout     256                       3 ``fakeram_256x64``
+smoke      128                       3 ``fakeram_256x64``, half used
+25G        512                       6 ``fakeram_256x64``
+ONU        1                         144 flops
+=========  ========================  =====================================
+
+A row is the key store's codeword, padded to 192 bits across three macro
+columns. The message buffer adds one more ``fakeram_256x64`` in every build.
+The sequencer holds four 128-bit registers of key material (the key in use,
+L, the next message block and the derived key in the response) and the core
+three more (input state, input key, result) besides the round's own.
+
+AES core
+~~~~~~~~
+
+A start loads ``block ^ key`` and the key into the input registers. The round
+takes them in the next cycle and then its own output every second cycle,
+with the round constant stepped and the final flag raised for the second half
+of round 10. The result register is loaded 21 cycles after the start, and
+``done_o`` is high in the cycle after that, 22 cycles after the start. The
+result stays until the next start or clear, so the sequencer uses it as the
+CBC chaining value and a start in the ``done_o`` cycle costs nothing. Every
+block may bring its own key, because the round key is expanded alongside the
+state.
+
+The round is held at zero whenever the core is idle. A clear zeroes the input,
+result and round registers at the next edge.
+
+Sequencer
+~~~~~~~~~
+
+Every command begins with one store request, issued in the cycle after
+``req_valid_i``: a write for a session-key load, a read for a derive or MIC
+command and a zeroize for a zeroize. A load or a zeroize ends with the store's
+response. A read that finds no valid row or a poisoned one ends the command
+with no session or SK uncorrectable. A clean or corrected read gives the
+session key ``SK``, and the core then runs these blocks, each started in the
+cycle that the one before it is done:
+
+=============  ===============================================  ========================
+command        blocks                                           uses
+=============  ===============================================  ========================
+derive         ``L = AES(SK, 0)``,                              K1
+               ``Kd = AES(SK, (0x01 || C) ^ K1)``
+MIC            ``L = AES(SK, 0)``,                              K1, then K1 or K2 of Ki
+               ``Ki = AES(SK, (0x02 || 0^15) ^ K1)``,
+               ``L' = AES(Ki, 0)``, the header ``H``, then
+               one block per 16 message bytes, the last XORed
+               with K1 when complete and K2 when padded
+=============  ===============================================  ========================
+
+Only L is kept, and K1 and K2 are doubled from it in the cycle they are
+used. For a message of 0 bytes ``H`` is the last block and takes K1.
+
+While the core works, the fetch reads the two rows of the next message block
+into the message register, one row a cycle, and pads the last block (0x80
+after the last byte, zeros after that) as it arrives. The second row of a
+last block of 8 bytes or fewer is not read, and neither is any row past the
+message. A block is therefore ready long before the core wants it, and each
+block costs one core time of 22 cycles.
+
+Measured from ``req_valid_i`` to ``rsp_valid_o``, with a store read that
+responds 3 cycles after it is taken:
+
+==================  ================================  =======================
+command             cycles                            budget
+==================  ================================  =======================
+session-key load    5                                 16 with the register
+                                                      block
+derive              51                                55
+MIC, ``n`` bytes    ``96 + 22 * ceil(n / 16)``:       ``118 + 24 *
+                    96 at 0, 162 at 48, 2,912 at      ceil(n / 16)``
+                    2,048
+zeroize             ``ONUs + 4``                      ``ONUs + 8``
+==================  ================================  =======================
+
+A store request that meets a scrub step waits for it and adds at most 4
+cycles. The store holds its scrub from the cycle after ``req_valid_i`` until
+the response, through ``scrub_hold_i``.
+
+Abort
+~~~~~
+
+A zeroize request while a MIC command runs aborts it in the same cycle. The
+aborted response follows in the next cycle, and every key, subkey, message and
+core register is cleared at that edge. If the MIC command's store read has
+already gone out, its response is awaited and dropped, so the store still
+sees one request at a time, and the zeroize request follows it. A zeroize
+that arrives in the cycle of the MIC command's own response is a new command,
+and the MIC command keeps its result.
+
+Clearing
+~~~~~~~~
+
+At the end of every command, on an abort and after the self-test, the
+sequencer clears the core and its own key, L, message and request key
+registers, in the cycle that registers the response. They are therefore zero
+from the response cycle on and whenever ``busy_o`` is low. The response's key
+and MIC fields are zero outside the response cycle. Assertions in
+``lve_cmac`` and ``lve_mc_unit`` check both.
+
+Self-test and buffer clear
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Out of reset the sequencer runs RFC 4493 examples 2 and 3 under their common
+key: L, the 16-byte example with K1, and the three blocks of the 40-byte
+example, the last padded and XORed with K2. These are five core blocks, about
+115 cycles. At the same time the buffer is written with zeros, one row a
+cycle, for 256 cycles, and the buffer is locked meanwhile.
+``selftest_done_o`` rises when both have ended, 260 cycles after the reset is
+released, with ``selftest_fail_o`` if either tag was wrong.
+
+Session-key store
+~~~~~~~~~~~~~~~~~
+
+The store takes one request at a time and answers each with one response. A
+read decodes the row with the key store's code and the row number, writes a
+corrected codeword back before it responds, and poisons the row on an
+uncorrectable read. A zeroize clears the valid and poisoned bits of the port
+at once and then writes the zero key's codeword into each of its rows. The
+scrub visits the valid rows in the background between commands.
