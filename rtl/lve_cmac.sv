@@ -96,7 +96,7 @@ module lve_cmac
     S_TEST_WAIT,
     S_IDLE,
     S_STORE,     // a store request waits for its response
-    S_DRAIN,     // an aborted command's read waits for its response
+    S_DRAIN,     // an aborted command's read waits to be taken
     S_LAUNCH,    // start L = AES(K, 0) under key_q
     S_SUBKEY,
     S_DERIVE,
@@ -126,6 +126,7 @@ module lve_cmac
 
   logic                             sk_valid_q, sk_valid_d;
   logic                             sk_wait_q, sk_wait_d;
+  logic                             sk_drop_q, sk_drop_d;  // the next response is an aborted read's
   lve_sk_op_e                       sk_op_q, sk_op_d;
   logic         [  MC_PORT_W-1:0]   sk_port_q, sk_port_d;
   logic         [      ONU_W-1:0]   sk_onu_q, sk_onu_d;
@@ -139,6 +140,13 @@ module lve_cmac
   logic         [  BUF_ROW_W-1:0]   clear_row_q;
   logic                             test_fail_q, test_fail_d;
   logic                             test_done_q, test_done_d;
+
+  // SUBKEYS
+  logic [BLOCK_W-1:0] subkey_1;
+  logic [BLOCK_W-1:0] subkey_2;
+
+  assign subkey_1 = cmac_double(subkey_q);
+  assign subkey_2 = cmac_double(subkey_1);
 
   // MESSAGE GEOMETRY
   logic [BLOCK_COUNT_W-1:0] blocks;  // message blocks after the header
@@ -187,6 +195,7 @@ module lve_cmac
     sk_op_d         = sk_op_q;
     sk_port_d       = sk_port_q;
     sk_onu_d        = sk_onu_q;
+    sk_drop_d       = sk_drop_q && !sk_rsp_valid_i;
     test_fail_d     = test_fail_q;
     test_done_d     = test_done_q;
     wipe            = 1'b0;
@@ -231,7 +240,7 @@ module lve_cmac
       S_TEST_BLOCK_2: begin
         if (core_done_i) begin
           core_start_o = 1'b1;
-          core_block_o = core_result_i ^ TEST_BLOCK_3 ^ cmac_double(cmac_double(subkey_q));
+          core_block_o = core_result_i ^ TEST_BLOCK_3 ^ subkey_2;
           state_d = S_TEST_TAG_40;
         end
       end
@@ -266,7 +275,7 @@ module lve_cmac
       end
 
       S_STORE: begin
-        if (sk_rsp_valid_i) begin
+        if (sk_rsp_valid_i && !sk_drop_q) begin
           if (req_q.op == MC_SK_LOAD || req_q.op == MC_ZEROIZE) begin
             rsp_valid_d = 1'b1;
             rsp_d.result = RES_OK;
@@ -285,11 +294,12 @@ module lve_cmac
       end
 
       S_DRAIN: begin
-        if (sk_rsp_valid_i) begin
+        if (sk_req_ready_i) begin
           sk_valid_d = 1'b1;
           sk_op_d = SK_OP_ZEROIZE;
           sk_port_d = req_q.port;
           sk_onu_d = req_q.onu;
+          sk_drop_d = 1'b1;
           state_d = S_STORE;
         end
       end
@@ -354,8 +364,7 @@ module lve_cmac
           core_start_o = 1'b1;
           core_block_o = core_result_i ^ message_q;
           if (sent_q == blocks - 1'b1) begin
-            core_block_o ^= last_padded ? cmac_double(cmac_double(subkey_q)) :
-                                          cmac_double(subkey_q);
+            core_block_o ^= last_padded ? subkey_2 : subkey_1;
           end
           sent_d = sent_q + 1'b1;
           core_idle_d = 1'b0;
@@ -367,8 +376,9 @@ module lve_cmac
       default: state_d = S_IDLE;
     endcase
 
-    // A zeroize takes over from a message command at once. A read of the store already asked
-    // for is still answered, so its response is drained before the zeroize goes out.
+    // A zeroize takes over from a message command at once. A read that the store has not yet
+    // taken is left in place, and the zeroize queues behind it. The store answers the read
+    // before it takes the zeroize, and that response is dropped.
     if (abort) begin
       rsp_valid_d = 1'b1;
       rsp_d = '0;
@@ -378,13 +388,14 @@ module lve_cmac
       busy_d = 1'b1;
       wipe = 1'b1;
       core_start_o = 1'b0;
-      if (sk_valid_q || (sk_wait_q && !sk_rsp_valid_i)) begin
+      if (sk_valid_q && !sk_req_ready_i) begin
         state_d = S_DRAIN;
       end else begin
         sk_valid_d = 1'b1;
         sk_op_d = SK_OP_ZEROIZE;
         sk_port_d = req_i.port;
         sk_onu_d = req_i.onu;
+        sk_drop_d = sk_valid_q || (sk_wait_q && !sk_rsp_valid_i);
         state_d = S_STORE;
       end
     end
@@ -422,6 +433,7 @@ module lve_cmac
       core_idle_q <= 1'b0;
       sk_valid_q  <= 1'b0;
       sk_wait_q   <= 1'b0;
+      sk_drop_q   <= 1'b0;
       sk_op_q     <= SK_OP_READ;
       sk_port_q   <= '0;
       sk_onu_q    <= '0;
@@ -441,6 +453,7 @@ module lve_cmac
       core_idle_q <= core_idle_d;
       sk_valid_q  <= sk_valid_d;
       sk_wait_q   <= sk_wait_d;
+      sk_drop_q   <= sk_drop_d;
       sk_op_q     <= sk_op_d;
       sk_port_q   <= sk_port_d;
       sk_onu_q    <= sk_onu_d;
@@ -580,8 +593,13 @@ module lve_cmac
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sk_valid_q && !sk_req_ready_i |=> sk_valid_q && $stable({sk_op_q, sk_port_q, sk_onu_q}));
 
+  // The store takes a request only once the one before has been answered.
   store_one_request_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(sk_valid_q && sk_wait_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sk_valid_q && sk_req_ready_i && sk_wait_q |-> sk_rsp_valid_i);
+
+  store_queue_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sk_valid_q && sk_wait_q |-> sk_drop_q);
 
   abort_response_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
