@@ -1424,9 +1424,10 @@ Abort
 
 A zeroize request while a MIC command runs aborts it in the same cycle. The
 aborted response follows in the next cycle, and every key, subkey, message and
-core register is cleared at that edge. If the MIC command's store read has
-already gone out, its response is awaited and dropped, so the store still
-sees one request at a time, and the zeroize request follows it. A zeroize
+core register is cleared at that edge. The zeroize request is raised at once.
+If the MIC command's store read is still waiting or has been taken, the
+zeroize queues behind it, and the read's response is dropped, so the store
+still sees one request at a time. A zeroize
 that arrives in the cycle of the MIC command's own response is a new command,
 and the MIC command keeps its result.
 
