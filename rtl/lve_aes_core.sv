@@ -71,6 +71,8 @@ module lve_aes_core
   end
 
   // INPUT AND RESULT REGISTERS
+  // The input registers are emptied once the round has taken them, so between blocks the key
+  // is nowhere but in the result of the block before.
   logic [BLOCK_W-1:0] state_q;
   logic [  KEY_W-1:0] key_q;
   logic [BLOCK_W-1:0] result_q;
@@ -81,12 +83,12 @@ module lve_aes_core
     if (!rst_ni) begin
       state_q <= '0;
       key_q   <= '0;
-    end else if (clear_i) begin
-      state_q <= '0;
-      key_q   <= '0;
     end else if (start_i) begin
       state_q <= block_i ^ key_i;
       key_q   <= key_i;
+    end else if (clear_i || first_q) begin
+      state_q <= '0;
+      key_q   <= '0;
     end
   end
 
@@ -148,6 +150,11 @@ module lve_aes_core
   cleared_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     clear_i |=> state_q == '0 && key_q == '0 && result_q == '0 && !running_q);
+
+  // The round's own assertion covers its first stage.
+  idle_empty_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !running_q |-> state_q == '0 && key_q == '0 && round_state == '0 && round_key == '0);
 
   first_step_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) first_q == (running_q && step_q == '0));

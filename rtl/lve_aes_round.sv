@@ -173,6 +173,11 @@ module lve_aes_round #(
   idle_latency_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rst_ni && !in_valid_i |-> ##2 !out_valid_o);
+
+  cleared_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    clear_i |=> state_a_q == '0 && key_a_q == '0 && word_a_q == '0 && tag_a_q == '0 &&
+    state_b_q == '0 && key_b_q == '0 && tag_b_q == '0);
 `endif
 
 endmodule

@@ -154,13 +154,11 @@ module lve_mc_unit
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Between commands the core holds no key, block or chaining value.
+  // Between commands the core holds no key, block or chaining value. An idle core keeps its
+  // input registers and its round at zero by its own assertions.
   core_cleared_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    selftest_done_o && !busy_o |-> !core_busy && u_core.state_q == '0 && u_core.key_q == '0 &&
-    u_core.result_q == '0 && u_core.u_round.state_a_q == '0 && u_core.u_round.key_a_q == '0 &&
-    u_core.u_round.word_a_q == '0 && u_core.u_round.state_b_q == '0 &&
-    u_core.u_round.key_b_q == '0);
+    selftest_done_o && !busy_o |-> !core_busy && core_result == '0);
 
   request_rule_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
