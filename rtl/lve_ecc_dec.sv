@@ -1,7 +1,10 @@
-// Key store decoder: corrects one flip and detects two per half, and refuses the check bits of another row.
-module lve_ecc_dec (
+// Decoder of stored key rows: corrects one flip and detects two per half, and refuses the check bits of another row.
+module lve_ecc_dec #(
+    parameter int unsigned ROW_W = lve_pkg::ECC_ROW_W,
+    parameter logic [ROW_W-1:0] ROW_MASKS[2][lve_pkg::ECC_HAMMING_W] = lve_pkg::ECC_ROW_MASKS
+) (
     input logic [lve_pkg::ECC_CODE_W-1:0] code_i,  // stored layout, as read
-    input logic [lve_pkg::ECC_ROW_W-1:0] row_i,  // the row that was addressed
+    input logic [ROW_W-1:0] row_i,  // the row that was addressed
     output logic [lve_pkg::KEY_W-1:0] key_o,  // corrected key
     output logic [lve_pkg::ECC_CODE_W-1:0] code_o,  // corrected, stored layout
     output lve_pkg::lve_ecc_state_e state_o,  // worst of the two halves
@@ -44,7 +47,7 @@ module lve_ecc_dec (
     // form to stay fast, and synthesis rebalances the trees anyway.
     for (genvar check = 0; check < HAMMING_W; check++) begin : g_syndrome
       assign syndrome[check] = hamming[check]
-          ^ (^(data & ECC_DATA_MASKS[check]) ^ ^(row_i & ECC_ROW_MASKS[half][check]));
+          ^ (^(data & ECC_DATA_MASKS[check]) ^ ^(row_i & ROW_MASKS[half][check]));
     end
     assign odd = parity ^ ^{data, hamming};
 

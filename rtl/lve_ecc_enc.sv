@@ -1,7 +1,10 @@
-// Key store encoder: two (72,64) extended Hamming codewords with the row folded into the check bits.
-module lve_ecc_enc (
+// Encoder of stored key rows: two (72,64) extended Hamming codewords with the row folded into the check bits.
+module lve_ecc_enc #(
+    parameter int unsigned ROW_W = lve_pkg::ECC_ROW_W,
+    parameter logic [ROW_W-1:0] ROW_MASKS[2][lve_pkg::ECC_HAMMING_W] = lve_pkg::ECC_ROW_MASKS
+) (
     input  logic [     lve_pkg::KEY_W-1:0] key_i,
-    input  logic [ lve_pkg::ECC_ROW_W-1:0] row_i,
+    input  logic [              ROW_W-1:0] row_i,
     output logic [lve_pkg::ECC_CODE_W-1:0] code_o  // stored layout
 );
 
@@ -20,7 +23,7 @@ module lve_ecc_enc (
     assign data = key_i[half*HALF_DATA_W+:HALF_DATA_W];
 
     for (genvar check = 0; check < HAMMING_W; check++) begin : g_checks
-      assign hamming[check] = ^(data & ECC_DATA_MASKS[check]) ^ ^(row_i & ECC_ROW_MASKS[half][check]);
+      assign hamming[check] = ^(data & ECC_DATA_MASKS[check]) ^ ^(row_i & ROW_MASKS[half][check]);
     end
 
     assign parity = ^{data, hamming};
