@@ -22,7 +22,9 @@ lve_port_ctrl.sv
 lve_port_merge.sv
 lve_ram_1r1w.sv
 lve_ram_1rw.sv
+lve_sk_store.sv
 lve_cmac.sv
+lve_mc_unit.sv
 lve_reset_sync.sv
 lve_reuse_guard.sv
 lve_selftest.sv
