@@ -1400,20 +1400,22 @@ last block of 8 bytes or fewer is not read, and neither is any row past the
 message. A block is therefore ready long before the core wants it, and each
 block costs one core time of 22 cycles.
 
-Measured from ``req_valid_i`` to ``rsp_valid_o``, with a store read that
-responds 3 cycles after it is taken:
+Measured from ``req_valid_i`` to ``rsp_valid_o`` with the store as built and
+no scrub step in the way:
 
 ==================  ================================  =======================
 command             cycles                            budget
 ==================  ================================  =======================
-session-key load    5                                 16 with the register
-                                                      block
-derive              51                                55
-MIC, ``n`` bytes    ``96 + 22 * ceil(n / 16)``:       ``118 + 24 *
-                    96 at 0, 162 at 48, 2,912 at      ceil(n / 16)``
+session-key load    4                                 14
+derive              50                                55
+MIC, ``n`` bytes    ``95 + 22 * ceil(n / 16)``:       ``118 + 24 *
+                    95 at 0, 161 at 48, 2,911 at      ceil(n / 16)``
                     2,048
-zeroize             ``ONUs + 4``                      ``ONUs + 8``
+zeroize             ``ONUs + 3``                      ``ONUs + 6``
 ==================  ================================  =======================
+
+The budgets are those of the specification less the 2 cycles that the
+register block takes from the CMD write to ``req_valid_i``.
 
 A store request that meets a scrub step waits for it and adds at most 4
 cycles. The store holds its scrub from the cycle after ``req_valid_i`` until
