@@ -9,8 +9,8 @@ module lve_aes_core
     input  logic [BLOCK_W-1:0] block_i,
     input  logic               clear_i,
     output logic               busy_o,
-    output logic               done_o,    // one cycle, 22 cycles after start_i
-    output logic [BLOCK_W-1:0] result_o   // held until the next start or clear
+    output logic               done_o,   // one cycle, 22 cycles after start_i
+    output logic [BLOCK_W-1:0] result_o  // held until the next start or clear
 );
 
   localparam int unsigned ROUNDS = 10;
@@ -36,11 +36,11 @@ module lve_aes_core
   // CONTROL
   // Step s is the cycle s after the input register was loaded. The round takes its input on
   // even steps and its output of round r shows at step 2r + 2.
-  logic                  running_q;
-  logic                  first_q;  // step 0, decoded ahead for the round input select
-  logic [  STEP_W-1:0]   step_q;
-  logic                  done_q;
-  logic                  last_step;
+  logic              running_q;
+  logic              first_q;  // step 0, decoded ahead for the round input select
+  logic [STEP_W-1:0] step_q;
+  logic              done_q;
+  logic              last_step;
 
   assign last_step = running_q && (step_q == STEP_W'(LAST_STEP));
 
@@ -134,8 +134,8 @@ module lve_aes_core
   logic unused_round_tag;
   assign unused_round_tag = round_tag;
 
-  assign busy_o   = running_q;
-  assign done_o   = done_q;
+  assign busy_o = running_q;
+  assign done_o = done_q;
   assign result_o = result_q;
 
   // ASSERTIONS

@@ -5,8 +5,8 @@ module lve_cmac
     parameter type req_t = lve_mc_req_t,
     parameter type rsp_t = lve_mc_rsp_t
 ) (
-    input  logic clk_i,
-    input  logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // COMMANDS
     input  logic req_valid_i,
@@ -19,17 +19,17 @@ module lve_cmac
     output logic selftest_fail_o,
 
     // SESSION-KEY STORE
-    output logic                 sk_req_valid_o,
-    input  logic                 sk_req_ready_i,
-    output lve_sk_op_e           sk_req_op_o,
-    output logic [MC_PORT_W-1:0] sk_req_port_o,
-    output logic [    ONU_W-1:0] sk_req_onu_o,
-    output logic [    KEY_W-1:0] sk_req_key_o,
-    output lve_ecc_inject_t      sk_req_inject_o,
-    input  logic                 sk_rsp_valid_i,
-    input  lve_sk_status_e       sk_rsp_status_i,
-    input  logic [    KEY_W-1:0] sk_rsp_key_i,
-    output logic                 scrub_hold_o,
+    output logic                            sk_req_valid_o,
+    input  logic                            sk_req_ready_i,
+    output lve_sk_op_e                      sk_req_op_o,
+    output logic            [MC_PORT_W-1:0] sk_req_port_o,
+    output logic            [    ONU_W-1:0] sk_req_onu_o,
+    output logic            [    KEY_W-1:0] sk_req_key_o,
+    output lve_ecc_inject_t                 sk_req_inject_o,
+    input  logic                            sk_rsp_valid_i,
+    input  lve_sk_status_e                  sk_rsp_status_i,
+    input  logic            [    KEY_W-1:0] sk_rsp_key_i,
+    output logic                            scrub_hold_o,
 
     // CORE
     output logic               core_start_o,
@@ -111,35 +111,35 @@ module lve_cmac
   } fetch_e;
 
   // REGISTERS
-  state_e                           state_q, state_d;
-  req_t                             req_q, req_d;
-  logic                             busy_q, busy_d;
-  logic                             rsp_valid_q, rsp_valid_d;
-  logic                             rsp_final_q, rsp_final_d;  // the response ends the busy time
-  rsp_t                             rsp_q, rsp_d;
+  state_e state_q, state_d;
+  req_t req_q, req_d;
+  logic busy_q, busy_d;
+  logic rsp_valid_q, rsp_valid_d;
+  logic rsp_final_q, rsp_final_d;  // the response ends the busy time
+  rsp_t rsp_q, rsp_d;
 
-  logic         [      KEY_W-1:0]   key_q, key_d;  // session key, then integrity key
-  logic         [    BLOCK_W-1:0]   subkey_q, subkey_d;  // L of the current key
-  logic                             mic_keyed_q, mic_keyed_d;  // key_q holds the integrity key
-  logic         [BLOCK_COUNT_W-1:0] sent_q, sent_d;  // message blocks started
-  logic                             core_idle_q, core_idle_d;  // result held, no block running
+  logic [KEY_W-1:0] key_q, key_d;  // session key, then integrity key
+  logic [BLOCK_W-1:0] subkey_q, subkey_d;  // L of the current key
+  logic mic_keyed_q, mic_keyed_d;  // key_q holds the integrity key
+  logic [BLOCK_COUNT_W-1:0] sent_q, sent_d;  // message blocks started
+  logic core_idle_q, core_idle_d;  // result held, no block running
 
-  logic                             sk_valid_q, sk_valid_d;
-  logic                             sk_wait_q, sk_wait_d;
-  logic                             sk_drop_q, sk_drop_d;  // the next response is an aborted read's
-  lve_sk_op_e                       sk_op_q, sk_op_d;
-  logic         [  MC_PORT_W-1:0]   sk_port_q, sk_port_d;
-  logic         [      ONU_W-1:0]   sk_onu_q, sk_onu_d;
+  logic sk_valid_q, sk_valid_d;
+  logic sk_wait_q, sk_wait_d;
+  logic sk_drop_q, sk_drop_d;  // the next response is an aborted read's
+  lve_sk_op_e sk_op_q, sk_op_d;
+  logic [MC_PORT_W-1:0] sk_port_q, sk_port_d;
+  logic [ONU_W-1:0] sk_onu_q, sk_onu_d;
 
-  fetch_e                           fetch_q, fetch_d;
-  logic         [BLOCK_COUNT_W-1:0] fetch_block_q, fetch_block_d;
-  logic         [    BLOCK_W-1:0]   message_q, message_d;  // next block, padded when last
-  logic                             message_ready_q, message_ready_d;
+  fetch_e fetch_q, fetch_d;
+  logic [BLOCK_COUNT_W-1:0] fetch_block_q, fetch_block_d;
+  logic [BLOCK_W-1:0] message_q, message_d;  // next block, padded when last
+  logic message_ready_q, message_ready_d;
 
-  logic                             clearing_q;
-  logic         [  BUF_ROW_W-1:0]   clear_row_q;
-  logic                             test_fail_q, test_fail_d;
-  logic                             test_done_q, test_done_d;
+  logic                 clearing_q;
+  logic [BUF_ROW_W-1:0] clear_row_q;
+  logic test_fail_q, test_fail_d;
+  logic test_done_q, test_done_d;
 
   // SUBKEYS
   logic [BLOCK_W-1:0] subkey_1;
@@ -152,7 +152,7 @@ module lve_cmac
   logic [BLOCK_COUNT_W-1:0] blocks;  // message blocks after the header
   logic [ BYTE_COUNT_W-1:0] last_bytes;  // bytes of the last message block, 1 to 16
   logic                     last_padded;
-  logic [    BLOCK_W-1:0]   header;
+  logic [      BLOCK_W-1:0] header;
 
   assign blocks = BLOCK_COUNT_W'((req_q.length + MSG_LEN_W'(BLOCK_BYTES - 1)) >> 4);
   assign last_bytes = (req_q.length[3:0] == '0) ? BYTE_COUNT_W'(BLOCK_BYTES) :
@@ -161,46 +161,48 @@ module lve_cmac
   assign header = {7'b0, req_q.dir, 4'b0, req_q.length, 104'b0};
 
   // SEQUENCER
-  logic               accept;
-  logic               abort;
-  logic               wipe;  // clear every key, subkey and chaining register
-  logic [  MIC_W-1:0] tag;  // most significant bytes of the CMAC
-  logic               mic_match;
-  logic [  MIC_W-1:0] mic_out;
-  lve_result_e        read_result;
+  logic                    accept;
+  logic                    abort;
+  logic                    wipe;  // clear every key, subkey and chaining register
+  logic        [MIC_W-1:0] tag;  // most significant bytes of the CMAC
+  logic                    mic_match;
+  logic        [MIC_W-1:0] mic_out;
+  lve_result_e             read_result;
 
   assign accept = req_valid_i && state_q == S_IDLE && test_done_q;
-  assign abort = req_valid_i && req_i.op == MC_ZEROIZE && message_op(req_q.op) && busy_q &&
-                 state_q != S_IDLE;
+  assign abort = req_valid_i && req_i.op == MC_ZEROIZE && message_op(
+      req_q.op
+  ) && busy_q && state_q != S_IDLE;
 
   assign tag = core_result_i[BLOCK_W-1-:MIC_W];
   assign mic_out = req_q.mic8 ? tag : {tag[MIC_W-1-:MIC_W/2], {(MIC_W / 2) {1'b0}}};
-  assign mic_match = req_q.mic8 ? tag == req_q.mic : mic_out[MIC_W-1-:MIC_W/2] == req_q.mic[MIC_W-1-:MIC_W/2];
+  assign mic_match = req_q.mic8 ? tag == req_q.mic :
+      mic_out[MIC_W-1-:MIC_W/2] == req_q.mic[MIC_W-1-:MIC_W/2];
   assign read_result = (sk_rsp_status_i == SK_EMPTY) ? RES_NO_SESSION : RES_SK_UNCORR;
 
   always_comb begin
-    state_d         = state_q;
-    req_d           = req_q;
-    busy_d          = busy_q;
-    rsp_valid_d     = 1'b0;
-    rsp_final_d     = 1'b0;
-    rsp_d           = '0;
-    key_d           = key_q;
-    subkey_d        = subkey_q;
-    mic_keyed_d     = mic_keyed_q;
-    sent_d          = sent_q;
-    core_idle_d     = core_idle_q;
-    sk_valid_d      = sk_valid_q && !sk_req_ready_i;
-    sk_wait_d       = (sk_wait_q && !sk_rsp_valid_i) || (sk_valid_q && sk_req_ready_i);
-    sk_op_d         = sk_op_q;
-    sk_port_d       = sk_port_q;
-    sk_onu_d        = sk_onu_q;
-    sk_drop_d       = sk_drop_q && !sk_rsp_valid_i;
-    test_fail_d     = test_fail_q;
-    test_done_d     = test_done_q;
-    wipe            = 1'b0;
-    core_start_o    = 1'b0;
-    core_block_o    = '0;
+    state_d      = state_q;
+    req_d        = req_q;
+    busy_d       = busy_q;
+    rsp_valid_d  = 1'b0;
+    rsp_final_d  = 1'b0;
+    rsp_d        = '0;
+    key_d        = key_q;
+    subkey_d     = subkey_q;
+    mic_keyed_d  = mic_keyed_q;
+    sent_d       = sent_q;
+    core_idle_d  = core_idle_q;
+    sk_valid_d   = sk_valid_q && !sk_req_ready_i;
+    sk_wait_d    = (sk_wait_q && !sk_rsp_valid_i) || (sk_valid_q && sk_req_ready_i);
+    sk_op_d      = sk_op_q;
+    sk_port_d    = sk_port_q;
+    sk_onu_d     = sk_onu_q;
+    sk_drop_d    = sk_drop_q && !sk_rsp_valid_i;
+    test_fail_d  = test_fail_q;
+    test_done_d  = test_done_q;
+    wipe         = 1'b0;
+    core_start_o = 1'b0;
+    core_block_o = '0;
 
     if (rsp_valid_q && rsp_final_q) busy_d = 1'b0;
 
@@ -475,8 +477,9 @@ module lve_cmac
   assign fetch_last = fetch_block_q == blocks - 1'b1;
   assign fetch_bytes = fetch_last ? last_bytes : BYTE_COUNT_W'(BLOCK_BYTES);
   assign fetch_low_needed = fetch_bytes > BYTE_COUNT_W'(ROW_BYTES);
-  assign fetch_want = busy_q && message_op(req_q.op) && state_q != S_IDLE && !message_ready_q &&
-                      fetch_block_q < blocks;
+  assign fetch_want = busy_q && message_op(
+      req_q.op
+  ) && state_q != S_IDLE && !message_ready_q && fetch_block_q < blocks;
 
   always_comb begin
     fetch_d         = fetch_q;
@@ -554,10 +557,10 @@ module lve_cmac
     end
   end
 
-  assign buf_req_o   = clearing_q || fetch_req;
-  assign buf_we_o    = clearing_q;
-  assign buf_addr_o  = clearing_q ? clear_row_q : fetch_row;
-  assign buf_wdata_o = '0;
+  assign buf_req_o       = clearing_q || fetch_req;
+  assign buf_we_o        = clearing_q;
+  assign buf_addr_o      = clearing_q ? clear_row_q : fetch_row;
+  assign buf_wdata_o     = '0;
 
   // OUTPUTS
   assign rsp_valid_o     = rsp_valid_q;
@@ -578,8 +581,7 @@ module lve_cmac
   // ASSERTIONS
 `ifndef SYNTHESIS
   request_rule_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_valid_i |-> accept || abort);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> accept || abort);
 
   keys_cleared_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -591,7 +593,9 @@ module lve_cmac
 
   store_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sk_valid_q && !sk_req_ready_i |=> sk_valid_q && $stable({sk_op_q, sk_port_q, sk_onu_q}));
+    sk_valid_q && !sk_req_ready_i |=> sk_valid_q && $stable(
+      {sk_op_q, sk_port_q, sk_onu_q}
+  ));
 
   // The store takes a request only once the one before has been answered.
   store_one_request_a :

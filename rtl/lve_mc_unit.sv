@@ -6,52 +6,52 @@ module lve_mc_unit
     parameter type      req_t = lve_mc_req_t,
     parameter type      rsp_t = lve_mc_rsp_t
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic                  req_valid_i,
-    input  req_t                  req_i,
-    output logic                  rsp_valid_o,
-    output rsp_t                  rsp_o,
-    output logic                  busy_o,
-    output logic                  buf_locked_o,
-    input  logic                  buf_req_i,
-    input  logic                  buf_we_i,
-    input  logic [ BUF_ROW_W-1:0] buf_addr_i,
-    input  logic [BUF_DATA_W-1:0] buf_wdata_i,
-    output logic [BUF_DATA_W-1:0] buf_rdata_o,
-    input  lve_scrub_cfg_t        scrub_cfg_i,
-    output logic                  ecc_valid_o,
-    output lve_sk_ev_t            ecc_o,
-    output logic                  scrub_pass_o,
-    output logic                  selftest_done_o,
-    output logic                  selftest_fail_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            req_valid_i,
+    input  req_t                            req_i,
+    output logic                            rsp_valid_o,
+    output rsp_t                            rsp_o,
+    output logic                            busy_o,
+    output logic                            buf_locked_o,
+    input  logic                            buf_req_i,
+    input  logic                            buf_we_i,
+    input  logic           [ BUF_ROW_W-1:0] buf_addr_i,
+    input  logic           [BUF_DATA_W-1:0] buf_wdata_i,
+    output logic           [BUF_DATA_W-1:0] buf_rdata_o,
+    input  lve_scrub_cfg_t                  scrub_cfg_i,
+    output logic                            ecc_valid_o,
+    output lve_sk_ev_t                      ecc_o,
+    output logic                            scrub_pass_o,
+    output logic                            selftest_done_o,
+    output logic                            selftest_fail_o
 );
 
   // SEQUENCER
-  logic                  sk_req_valid;
-  logic                  sk_req_ready;
-  lve_sk_op_e            sk_req_op;
-  logic [ MC_PORT_W-1:0] sk_req_port;
-  logic [     ONU_W-1:0] sk_req_onu;
-  logic [     KEY_W-1:0] sk_req_key;
-  lve_ecc_inject_t       sk_req_inject;
-  logic                  sk_rsp_valid;
-  lve_sk_status_e        sk_rsp_status;
-  logic [     KEY_W-1:0] sk_rsp_key;
-  logic                  scrub_hold;
+  logic                             sk_req_valid;
+  logic                             sk_req_ready;
+  lve_sk_op_e                       sk_req_op;
+  logic            [ MC_PORT_W-1:0] sk_req_port;
+  logic            [     ONU_W-1:0] sk_req_onu;
+  logic            [     KEY_W-1:0] sk_req_key;
+  lve_ecc_inject_t                  sk_req_inject;
+  logic                             sk_rsp_valid;
+  lve_sk_status_e                   sk_rsp_status;
+  logic            [     KEY_W-1:0] sk_rsp_key;
+  logic                             scrub_hold;
 
-  logic                  core_start;
-  logic                  core_clear;
-  logic [     KEY_W-1:0] core_key;
-  logic [   BLOCK_W-1:0] core_block;
-  logic                  core_busy;
-  logic                  core_done;
-  logic [   BLOCK_W-1:0] core_result;
+  logic                             core_start;
+  logic                             core_clear;
+  logic            [     KEY_W-1:0] core_key;
+  logic            [   BLOCK_W-1:0] core_block;
+  logic                             core_busy;
+  logic                             core_done;
+  logic            [   BLOCK_W-1:0] core_result;
 
-  logic                  cmac_buf_req;
-  logic                  cmac_buf_we;
-  logic [ BUF_ROW_W-1:0] cmac_buf_addr;
-  logic [BUF_DATA_W-1:0] cmac_buf_wdata;
+  logic                             cmac_buf_req;
+  logic                             cmac_buf_we;
+  logic            [ BUF_ROW_W-1:0] cmac_buf_addr;
+  logic            [BUF_DATA_W-1:0] cmac_buf_wdata;
 
   lve_cmac #(
       .req_t(req_t),
@@ -95,23 +95,23 @@ module lve_mc_unit
   lve_sk_store #(
       .CFG(CFG)
   ) u_sk_store (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_valid_i  (sk_req_valid),
-      .req_ready_o  (sk_req_ready),
-      .req_op_i     (sk_req_op),
-      .req_port_i   (sk_req_port),
-      .req_onu_i    (sk_req_onu),
-      .req_key_i    (sk_req_key),
-      .req_inject_i (sk_req_inject),
-      .rsp_valid_o  (sk_rsp_valid),
-      .rsp_status_o (sk_rsp_status),
-      .rsp_key_o    (sk_rsp_key),
-      .scrub_hold_i (scrub_hold),
-      .scrub_cfg_i  (scrub_cfg_i),
-      .ecc_valid_o  (ecc_valid_o),
-      .ecc_o        (ecc_o),
-      .scrub_pass_o (scrub_pass_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_valid_i (sk_req_valid),
+      .req_ready_o (sk_req_ready),
+      .req_op_i    (sk_req_op),
+      .req_port_i  (sk_req_port),
+      .req_onu_i   (sk_req_onu),
+      .req_key_i   (sk_req_key),
+      .req_inject_i(sk_req_inject),
+      .rsp_valid_o (sk_rsp_valid),
+      .rsp_status_o(sk_rsp_status),
+      .rsp_key_o   (sk_rsp_key),
+      .scrub_hold_i(scrub_hold),
+      .scrub_cfg_i (scrub_cfg_i),
+      .ecc_valid_o (ecc_valid_o),
+      .ecc_o       (ecc_o),
+      .scrub_pass_o(scrub_pass_o)
   );
 
   // AES CORE
