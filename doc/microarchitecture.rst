@@ -1451,7 +1451,7 @@ key: L, the 16-byte example with K1, and the three blocks of the 40-byte
 example, the last padded and XORed with K2. These are five core blocks, about
 115 cycles. At the same time the buffer is written with zeros, one row a
 cycle, for 256 cycles, and the buffer is locked meanwhile.
-``selftest_done_o`` rises when both have ended, 260 cycles after the reset is
+``selftest_done_o`` rises when both have ended, 257 cycles after the reset is
 released, with ``selftest_fail_o`` if either tag was wrong.
 
 Session-key store
