@@ -1457,9 +1457,46 @@ released, with ``selftest_fail_o`` if either tag was wrong.
 Session-key store
 ~~~~~~~~~~~~~~~~~
 
-The store takes one request at a time and answers each with one response. A
-read decodes the row with the key store's code and the row number, writes a
-corrected codeword back before it responds, and poisons the row on an
-uncorrectable read. A zeroize clears the valid and poisoned bits of the port
-at once and then writes the zero key's codeword into each of its rows. The
-scrub visits the valid rows in the background between commands.
+``lve_sk_store`` keeps the rows in one ``lve_ram_1rw`` of 144-bit codewords
+(``u_ram``) and a valid and a poisoned bit per row in flops, cleared by
+reset, so no RAM content is trusted before a write. A poisoning clears the
+valid bit, so a row is empty, valid or poisoned, and a read looks at the
+poisoned bit first. One encoder and one decoder serve the requests and the
+scrub. The decoder works on the RAM's output and is registered, so the
+write-back, the poisoning and the response all start from flops, and the
+registered codeword and the captured write key are cleared once used.
+
+==========  ======================  =============================================
+request     cycle after acceptance  action
+==========  ======================  =============================================
+read        1                       row bits looked up, RAM read issued, or the
+                                    row found empty or poisoned
+\           2                       RAM output decoded (an empty or poisoned row
+                                    is answered here)
+\           3                       clean: answered with the key; uncorrectable:
+                                    row poisoned and answered; corrected: the
+                                    codeword written back
+\           4                       corrected: answered
+write       1                       encoded, injection mask applied, written,
+                                    valid set
+\           2                       answered
+zeroize     0                       the port's valid and poisoned bits cleared
+\           1 to ONUs               zero key's codeword written, a row a cycle
+\           ONUs + 1                answered
+==========  ======================  =============================================
+
+A counted event appears on ``ecc_valid_o`` the cycle after the decision. The
+scrub visits rows 0 to R - 1, one every ``max(N, 4)`` cycles, while it is
+enabled, not held and no request is waiting, and a due visit that cannot
+start keeps its row. The interval counter runs on while the scrub is held or
+disabled, as in the key store's scrubber. A visit to an empty or poisoned row
+costs nothing. A visit to a valid row reads in its cycle V, decodes in V + 1
+and writes back or poisons in V + 2, with the request port closed in V + 1
+and V + 2, so a step is 3 cycles and a request waits at most 2. The pass
+pulse comes 3 cycles after the last row's visit, whether or not that row was
+read, so with no request in between a pass takes exactly ``R * max(N, 4)``
+cycles. After a zeroize the scrub goes on from its row.
+
+The RAM's read port keeps the codeword of the last row read (flops in the ONU
+build, the macro outputs elsewhere) until the next read. This is listed as a
+known weakness.
