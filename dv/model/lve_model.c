@@ -1373,3 +1373,50 @@ int lve_model_context(int port, int context, int *ds_active, int *us_active, int
 int lve_model_violations(void) { return violations; }
 
 int lve_model_blocks(void) { return (int)used_count; }
+
+/* MANAGEMENT CRYPTO */
+static void unfinished(const char *name) {
+  fprintf(stderr, "model: %s is not implemented yet\n", name);
+  abort();
+}
+
+int lve_model_access(int write, int address, uint32_t data, int prot, uint32_t *read_value) {
+  (void)write; (void)address; (void)data; (void)prot; (void)read_value;
+  unfinished("lve_model_access");
+  return 1;
+}
+void lve_model_set_busy(int busy) { (void)busy; unfinished("lve_model_set_busy"); }
+void lve_model_mic_abort(void) { unfinished("lve_model_mic_abort"); }
+int lve_model_cmac(const uint8_t *key, const uint8_t *msg, int len, uint8_t *mac) {
+  (void)key; (void)msg; (void)len; (void)mac;
+  unfinished("lve_model_cmac");
+  return 1;
+}
+void lve_model_derive_key(const uint32_t *session, const uint32_t *context, uint32_t *key) {
+  (void)session; (void)context; (void)key;
+  unfinished("lve_model_derive_key");
+}
+void lve_model_mic_key(const uint32_t *session, uint32_t *key) {
+  (void)session; (void)key;
+  unfinished("lve_model_mic_key");
+}
+void lve_model_mic_value(const uint32_t *session, int dir, int length, const uint8_t *message,
+                         uint32_t *mic) {
+  (void)session; (void)dir; (void)length; (void)message; (void)mic;
+  unfinished("lve_model_mic_value");
+}
+int lve_model_sk_rows(void) { unfinished("lve_model_sk_rows"); return 0; }
+void lve_model_sk_flip(int row, int bit) { (void)row; (void)bit; unfinished("lve_model_sk_flip"); }
+int lve_model_sk_row(int row, int *flips0, int *flips1, int *valid, int *poisoned) {
+  (void)row; (void)flips0; (void)flips1; (void)valid; (void)poisoned;
+  unfinished("lve_model_sk_row");
+  return -1;
+}
+void lve_model_sk_settle(void) { unfinished("lve_model_sk_settle"); }
+void lve_model_sk_counts(uint32_t *corrected_min, uint32_t *corrected_max,
+                         uint32_t *uncorrectable_min, uint32_t *uncorrectable_max) {
+  (void)corrected_min; (void)corrected_max; (void)uncorrectable_min; (void)uncorrectable_max;
+  unfinished("lve_model_sk_counts");
+}
+int lve_model_sk_last_ok(uint32_t value) { (void)value; unfinished("lve_model_sk_last_ok"); return 0; }
+int lve_model_mic_irq(void) { unfinished("lve_model_mic_irq"); return 0; }
