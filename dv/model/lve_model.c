@@ -1,5 +1,6 @@
 #include "lve_model.h"
 
+#include <openssl/core_names.h>
 #include <openssl/evp.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -36,7 +37,8 @@
 #define ECC_CTRL_MASK     (LVE_ECC_CTRL_ENABLE | LVE_ECC_CTRL_INTERVAL_MASK)
 #define ECC_INJECT_MASK                                                                          \
   (LVE_ECC_INJECT_POS_A_MASK | LVE_ECC_INJECT_POS_B_MASK | LVE_ECC_INJECT_FLIP_A |               \
-   LVE_ECC_INJECT_FLIP_B | LVE_ECC_INJECT_PORT_MASK | LVE_ECC_INJECT_ARMED)
+   LVE_ECC_INJECT_FLIP_B | LVE_ECC_INJECT_PORT_MASK | ECC_INJECT_SESSION | LVE_ECC_INJECT_ARMED)
+#define ECC_INJECT_SESSION (1u << 28)  /* arms the session-key store */
 #define ECC_INJECT_PORT(v) ((int)(((v) & LVE_ECC_INJECT_PORT_MASK) >> LVE_ECC_INJECT_PORT_SHIFT))
 #define ECC_LAST_MASK                                                                            \
   (LVE_ECC_LAST_ROW_MASK | LVE_ECC_LAST_HALVES_MASK | LVE_ECC_LAST_UNCORRECTABLE |               \
@@ -67,9 +69,60 @@ static const uint8_t h3_table[WAYS][16] = {
 #define BURST_LENGTH(u)   ((uint32_t)(((u) >> 19) & 0x7FFFF))
 #define BURST_ONU(u)      ((int)(((u) >> 38) & 0x7F))
 
+/* MANAGEMENT CRYPTO */
+#define REG_MC_TARGET     0x180u
+#define REG_MC_MSG        0x184u
+#define REG_MC_CTX(n)     (0x188u + 4u * (uint32_t)(n))
+#define REG_MIC(n)        (0x198u + 4u * (uint32_t)(n))
+#define REG_MC_RESULT     0x1A0u
+#define REG_MIC_FAILS     0x1A4u
+#define REG_SK_CORR       0x1A8u
+#define REG_SK_UNCORR     0x1ACu
+#define REG_SK_LAST       0x1B0u
+#define REG_SK_PASSES     0x1B4u
+#define REG_BUFFER        0x800u
+#define REG_MAP_END       0x1000u
+#define TARGET_MASK       0x0001FF07u
+#define TARGET_PORT(v)    ((int)((v) & 0x7u))
+#define TARGET_ONU(v)     ((int)(((v) >> 8) & 0x7Fu))
+#define TARGET_BCAST(v)   ((int)(((v) >> 15) & 0x1u))
+#define TARGET_SLOT(v)    ((int)(((v) >> 16) & 0x1u))
+#define MSG_MASK          0x00110FFFu
+#define MSG_LENGTH(v)     ((int)((v) & 0xFFFu))
+#define MSG_DIR(v)        ((int)(((v) >> 16) & 0x1u))
+#define MSG_MIC8(v)       ((int)(((v) >> 20) & 0x1u))
+#define CTX0_MASK         0x00FFFFFFu  /* the label's byte reads 0 */
+#define MC_RESULT_ENDED   (1u << 8)
+#define SK_LAST_ROW_MASK  0x3FFu
+#define SK_LAST_HALVES_SHIFT 10
+#define SK_LAST_UNCORRECTABLE (1u << 12)
+#define SK_LAST_SOURCE_SHIFT 13
+#define SK_LAST_RECORDED  (1u << 31)
+#define SK_LAST_MASK      (SK_LAST_ROW_MASK | (3u << SK_LAST_HALVES_SHIFT) | SK_LAST_UNCORRECTABLE | \
+                           (1u << SK_LAST_SOURCE_SHIFT) | SK_LAST_RECORDED)
+#define SK_SRC_COMMAND    0
+#define SK_SRC_SCRUB      1
+#define SK_MAX_ROWS       (MAX_PORTS * ONUS)
+#define IRQ_MIC_MISMATCH  (1u << 16)
+#define IRQ_ENABLE_MASK   0x0001FFFEu
+#define CMD_ENTRY_MASK    0x0000137Fu
+#define CMD_STATUS_DONE   (1u << 1)
+#define CMD_RESULT_SHIFT  8
+#define OP_SK_LOAD        8
+#define OP_DERIVE         9
+#define OP_MIC_GEN        10
+#define OP_MIC_CHECK      11
+#define RES_NO_SESSION    15
+#define RES_SK_UNCORRECTABLE 16
+#define RES_MIC_MISMATCH  17
+#define RES_ABORTED       18
+#define MSG_BYTES         2048
+#define LABEL_DATA_KEY    0x01
+#define LABEL_MIC_KEY     0x02
+
 /* REGISTERS */
 #define ID_VALUE          0x4C564530u
-#define VERSION_VALUE     0x00010300u
+#define VERSION_VALUE     0x00010400u
 #define CONFIG_PIPELINES_SHIFT 4
 #define CONFIG_ROLE_SHIFT 8
 #define CONFIG_BEAT_SHIFT 10
@@ -178,6 +231,65 @@ typedef struct {
   uint8_t key[16];
 } retired_t;
 
+typedef struct {
+  int valid;
+  int poisoned;
+  int doomed;            /* valid with an uncorrectable row, poisoning not yet certain */
+  int pending;           /* valid with a correctable error that the scrub may have counted */
+  uint8_t key[16];
+  uint64_t flips[3];
+  uint32_t epoch[2];     /* interrupt clears seen when the error state began */
+} sk_row_t;
+
+/* what a MIC command changed, for its abort */
+typedef struct {
+  int row;
+  sk_row_t saved;
+  uint64_t corrected;
+  uint64_t uncorrectable;
+  uint32_t irq_must;
+  uint32_t mic[2];
+  uint64_t mic_fails;
+  int mic_irq;
+} mic_undo_t;
+
+typedef struct {
+  /* argument registers */
+  uint32_t key[4];
+  int written[4];
+  uint32_t cmd_port_id;
+  uint32_t cmd_entry;
+  uint32_t cmd_frame[2];
+  uint32_t cnt_sel;
+  uint32_t irq_enable;
+  uint32_t target;
+  uint32_t msg;
+  uint32_t context[4];
+  uint32_t mic[2];
+  uint8_t buffer[MSG_BYTES];
+
+  /* command state */
+  uint32_t cmd_status;
+  uint32_t cmd_read;
+  int cmd_read_known;
+  int last_opcode;
+  int busy;
+  uint32_t result;
+  uint64_t mic_fails;
+  int mic_irq;
+  mic_undo_t undo;
+
+  /* session-key store */
+  sk_row_t rows[SK_MAX_ROWS];
+  uint64_t corrected;
+  uint64_t corrected_extra;                /* counts that may have happened before a rewrite */
+  uint64_t uncorrectable;
+  uint64_t uncorrectable_lost;
+  uint8_t events[SK_MAX_ROWS][4][2];       /* [row][halves][uncorrectable]: possible sources */
+  int flip_row;                            /* row of the last flip, at flip_step */
+  uint64_t flip_step;
+} mc_t;
+
 static port_t *ports_state;
 static int num_ports = 1;
 static int ports_built = 1;
@@ -202,6 +314,15 @@ static uint32_t irq_may;
 static uint32_t irq_epoch[2];
 static int ambiguities;
 static int alternative = -1;
+static mc_t *mc;
+static uint64_t model_step;                /* moves on with every call that is not a flip */
+
+static void mc_write(uint32_t address, uint32_t value);
+static int mc_read(uint32_t address, uint32_t *value);
+static void mc_irq_clear(uint32_t bits);
+static void sk_zeroize(int port_index);
+static int key_registers_written(void);
+static void register_bytes(const uint32_t *words, uint8_t *bytes);
 
 /* MODEL INSTANCES */
 typedef struct {
@@ -229,6 +350,7 @@ typedef struct {
   uint32_t irq_epoch[2];
   int ambiguities;
   int alternative;
+  mc_t *mc;
 } instance_t;
 
 static instance_t instances[INSTANCES];
@@ -484,9 +606,10 @@ static void fragment_read(port_t *port, slot_t *slot, int row, int certain) {
   }
 }
 
-static void injection_mask(int port_index, uint64_t *flips) {
+static void injection_mask(int port_index, int session, uint64_t *flips) {
   memset(flips, 0, 3 * sizeof(uint64_t));
   if (!(reg_ecc_inject & LVE_ECC_INJECT_ARMED)) return;
+  if (((reg_ecc_inject & ECC_INJECT_SESSION) != 0) != (session != 0)) return;
   if (ECC_INJECT_PORT(reg_ecc_inject) != port_index || port_index >= num_ports) return;
   int positions[2] = {
       (int)((reg_ecc_inject & LVE_ECC_INJECT_POS_A_MASK) >> LVE_ECC_INJECT_POS_A_SHIFT),
@@ -683,6 +806,7 @@ static void save_instance(instance_t *saved) {
   memcpy(saved->irq_epoch, irq_epoch, sizeof(irq_epoch));
   saved->ambiguities = ambiguities;
   saved->alternative = alternative;
+  saved->mc = mc;
 }
 
 static void load_instance(const instance_t *saved) {
@@ -710,6 +834,7 @@ static void load_instance(const instance_t *saved) {
   memcpy(irq_epoch, saved->irq_epoch, sizeof(irq_epoch));
   ambiguities = saved->ambiguities;
   alternative = saved->alternative;
+  mc = saved->mc;
 }
 
 /* Instance 0 is current from the start. Each instance keeps its own engine state, reuse record
@@ -720,6 +845,7 @@ void lve_model_select(int instance) {
   current_instance = instance;
   if (instances[instance].ports_state == NULL) {
     ports_state = NULL;
+    mc = NULL;
     num_ports = ports_built = 1;
     role = 0;
     beat_bytes = 8;
@@ -749,27 +875,48 @@ void lve_model_reset(void) {
   irq_must = 0;
   irq_may = 0;
   alternative = -1;
+  if (mc == NULL) mc = (mc_t *)calloc(1, sizeof(mc_t));
+  memset(mc, 0, sizeof(mc_t));
+  mc->flip_row = -1;
+  model_step++;
   for (int port = 0; port < MAX_PORTS; port++)
     for (int dir = 0; dir < 2; dir++) ports_state[port].pd[dir].frame_len = FRAME_LEN_RESET;
 }
 
-void lve_model_set_ready(int ready) { engine_ready = ready != 0; }
+void lve_model_set_ready(int ready) {
+  model_step++;
+  engine_ready = ready != 0;
+}
+
+static void ensure_state(void) {
+  if (ports_state == NULL || mc == NULL) lve_model_reset();
+}
 
 void lve_model_write(int address, int data) {
+  ensure_state();
+  model_step++;
   uint32_t value = (uint32_t)data;
   switch ((uint32_t)address) {
     case LVE_FRAME_LEN_DS: reg_frame_len[0] = value & FRAME_LEN_MASK; break;
     case LVE_FRAME_LEN_US: reg_frame_len[1] = value & FRAME_LEN_MASK; break;
     case LVE_GRACE: reg_grace = value & LVE_GRACE_MASK; break;
     case LVE_RX_POLICY: reg_policy = value & LVE_RX_POLICY_MASK; break;
-    case LVE_IRQ_STATUS: irq_clear(value); break;
+    case LVE_IRQ_STATUS:
+      irq_clear(value);
+      mc_irq_clear(value);
+      break;
     case LVE_ECC_CTRL: reg_ecc_ctrl = value & ECC_CTRL_MASK; break;
-    case LVE_ECC_INJECT: reg_ecc_inject = value & ECC_INJECT_MASK; break;
-    default: break;
+    case LVE_ECC_INJECT:
+      /* a write that names an absent port arms nothing */
+      reg_ecc_inject = value & ECC_INJECT_MASK;
+      if (ECC_INJECT_PORT(reg_ecc_inject) >= num_ports) reg_ecc_inject &= ~LVE_ECC_INJECT_ARMED;
+      break;
+    default: mc_write((uint32_t)address, value); break;
   }
 }
 
 int lve_model_read(int address, uint32_t *value) {
+  ensure_state();
   switch ((uint32_t)address) {
     case LVE_ID: *value = ID_VALUE; return 1;
     case LVE_VERSION: *value = VERSION_VALUE; return 1;
@@ -781,7 +928,7 @@ int lve_model_read(int address, uint32_t *value) {
     case LVE_FRAME_LEN_US: *value = reg_frame_len[1]; return 1;
     case LVE_GRACE: *value = reg_grace; return 1;
     case LVE_RX_POLICY: *value = reg_policy; return 1;
-    default: *value = 0; return 0;
+    default: return mc_read((uint32_t)address, value);
   }
 }
 
@@ -869,9 +1016,40 @@ static int grace_open(port_t *port, int context) {
          count <= ctx->end;
 }
 
+/* A key load of a slot, by opcode 5 or by a derive */
+static int key_load(int port_index, int context, int slot, const uint8_t *key) {
+  port_t *port = &ports_state[port_index];
+  context_t *ctx = &port->contexts[context];
+  slot_t *target = &port->slots[context][slot];
+  uint64_t flips[3];
+
+  take_due(port, context);
+  if ((target->valid || target->poisoned) && (ctx->active[0] == slot || ctx->active[1] == slot))
+    return LVE_RES_IN_USE;
+  if (ctx->record && ctx->target == slot && !(ctx->taken[0] && ctx->taken[1])) {
+    int untaken = !ctx->taken[0] && !ctx->taken[1];
+    if (!untaken || !target->poisoned) {
+      if (untaken && target->valid && target->doomed) {
+        ambiguities++;
+        alternative = LVE_RES_OK;
+      }
+      return LVE_RES_PENDING;
+    }
+  }
+  if (ctx->record && ctx->target != slot && grace_open(port, context)) return LVE_RES_KEY_GRACE;
+  injection_mask(port_index, 0, flips);
+  write_row(port, target, flips);
+  memcpy(target->key, key, 16);
+  target->valid = 1;
+  target->fresh = 1;
+  memset(target->high_water, 0, sizeof(target->high_water));
+  enter_row(port, target, slot_row(context, slot));
+  return LVE_RES_OK;
+}
+
 /* COMMANDS */
-int lve_model_command(int opcode, int port_index, int port_id, int entry_word, const uint32_t *key,
-                      uint64_t frame, int *read_word) {
+static int command(int opcode, int port_index, int port_id, int entry_word, uint64_t frame,
+                   int *read_word) {
   int onu = (int)((entry_word & LVE_CMD_ENTRY_ONU_MASK) >> LVE_CMD_ENTRY_ONU_SHIFT);
   int bcast = (entry_word & LVE_CMD_ENTRY_BCAST) != 0;
   int encrypt = (entry_word & LVE_CMD_ENTRY_ENCRYPT) != 0;
@@ -922,32 +1100,10 @@ int lve_model_command(int opcode, int port_index, int port_id, int entry_word, c
     }
 
     case LVE_OP_KEY_LOAD: {
-      context_t *ctx = &port->contexts[context];
-      slot_t *target = &port->slots[context][slot];
-      uint64_t flips[3];
-      take_due(port, context);
-      if ((target->valid || target->poisoned) &&
-          (ctx->active[0] == slot || ctx->active[1] == slot))
-        return LVE_RES_IN_USE;
-      if (ctx->record && ctx->target == slot && !(ctx->taken[0] && ctx->taken[1])) {
-        int untaken = !ctx->taken[0] && !ctx->taken[1];
-        if (!untaken || !target->poisoned) {
-          if (untaken && target->valid && target->doomed) {
-            ambiguities++;
-            alternative = LVE_RES_OK;
-          }
-          return LVE_RES_PENDING;
-        }
-      }
-      if (ctx->record && ctx->target != slot && grace_open(port, context)) return LVE_RES_KEY_GRACE;
-      injection_mask(port_index, flips);
-      write_row(port, target, flips);
-      words_to_bytes(key, target->key);
-      target->valid = 1;
-      target->fresh = 1;
-      memset(target->high_water, 0, sizeof(target->high_water));
-      enter_row(port, target, slot_row(context, slot));
-      return LVE_RES_OK;
+      uint8_t key_bytes[16];
+      if (!key_registers_written()) return LVE_RES_BAD_ARGUMENT;
+      register_bytes(mc->key, key_bytes);
+      return key_load(port_index, context, slot, key_bytes);
     }
 
     case LVE_OP_ANNOUNCE: {
@@ -979,6 +1135,7 @@ int lve_model_command(int opcode, int port_index, int port_id, int entry_word, c
         rewrite_doomed(port, zeroed);
       }
       disarm(port_index);
+      sk_zeroize(port_index);
       memset(port->slots, 0, sizeof(port->slots));
       memset(port->contexts, 0, sizeof(port->contexts));
       return LVE_RES_OK;
@@ -986,6 +1143,44 @@ int lve_model_command(int opcode, int port_index, int port_id, int entry_word, c
     default:
       return LVE_RES_BAD_ARGUMENT;
   }
+}
+
+static int mc_command(int opcode);
+
+int lve_model_command(int opcode, int port_index, int port_id, int entry_word, const uint32_t *key,
+                      uint64_t frame, int *read_word) {
+  int result;
+
+  ensure_state();
+  model_step++;
+  *read_word = 0;
+  alternative = -1;
+  if (opcode == LVE_OP_KEY_LOAD && key != NULL) {
+    for (int word = 0; word < 4; word++) {
+      mc->key[word] = key[3 - word];
+      mc->written[word] = 1;
+    }
+  }
+
+  if (opcode >= OP_SK_LOAD && opcode <= OP_MIC_CHECK)
+    result = mc_command(opcode);
+  else
+    result = command(opcode, port_index, port_id, entry_word, frame, read_word);
+
+  /* the key registers clear when a key load ends, whatever its result */
+  if (opcode == LVE_OP_KEY_LOAD || opcode == OP_SK_LOAD) {
+    memset(mc->key, 0, sizeof(mc->key));
+    memset(mc->written, 0, sizeof(mc->written));
+  }
+  if (opcode == LVE_OP_READ && result == LVE_RES_OK) {
+    mc->cmd_read = (uint32_t)*read_word;
+    mc->cmd_read_known = 1;
+  } else if (opcode == LVE_OP_READ) {
+    mc->cmd_read_known = 0;
+  }
+  mc->last_opcode = opcode;
+  mc->cmd_status = CMD_STATUS_DONE | ((uint32_t)result << CMD_RESULT_SHIFT);
+  return result;
 }
 
 /* FRAGMENT DECISION */
@@ -1247,6 +1442,7 @@ int lve_model_beat(int port_index, int dir, uint64_t data_lo, uint64_t data_hi, 
   int flags = 0;
   int end_fragment = 0;
 
+  model_step++;
   keep &= full_keep();
   *out_lo = 0;
   *out_hi = 0;
@@ -1374,49 +1570,618 @@ int lve_model_violations(void) { return violations; }
 
 int lve_model_blocks(void) { return (int)used_count; }
 
-/* MANAGEMENT CRYPTO */
-static void unfinished(const char *name) {
-  fprintf(stderr, "model: %s is not implemented yet\n", name);
-  abort();
+/* CMAC */
+static void register_bytes(const uint32_t *words, uint8_t *bytes) {
+  for (int index = 0; index < 16; index++) bytes[index] = (uint8_t)(words[index / 4] >> (24 - 8 * (index % 4)));
+}
+
+static void bytes_register(const uint8_t *bytes, uint32_t *words) {
+  for (int word = 0; word < 4; word++)
+    words[word] = ((uint32_t)bytes[4 * word] << 24) | ((uint32_t)bytes[4 * word + 1] << 16) |
+                  ((uint32_t)bytes[4 * word + 2] << 8) | bytes[4 * word + 3];
+}
+
+int lve_model_cmac(const uint8_t *key, const uint8_t *msg, int len, uint8_t *mac) {
+  static EVP_MAC *algorithm;
+  static const uint8_t empty[1];
+  char cipher[] = "AES-128-CBC";
+  OSSL_PARAM params[2];
+  EVP_MAC_CTX *context;
+  size_t length = 0;
+  int status = 1;
+
+  if (len < 0) return 1;
+  if (algorithm == NULL) algorithm = EVP_MAC_fetch(NULL, "CMAC", NULL);
+  if (algorithm == NULL) return 1;
+  context = EVP_MAC_CTX_new(algorithm);
+  if (context == NULL) return 1;
+  params[0] = OSSL_PARAM_construct_utf8_string(OSSL_MAC_PARAM_CIPHER, cipher, 0);
+  params[1] = OSSL_PARAM_construct_end();
+  if (EVP_MAC_init(context, key, 16, params) == 1 &&
+      EVP_MAC_update(context, len ? msg : empty, (size_t)len) == 1 &&
+      EVP_MAC_final(context, mac, &length, 16) == 1 && length == 16)
+    status = 0;
+  EVP_MAC_CTX_free(context);
+  return status;
+}
+
+static void cmac_checked(const uint8_t *key, const uint8_t *msg, int len, uint8_t *mac) {
+  if (lve_model_cmac(key, msg, len, mac) != 0) {
+    fprintf(stderr, "model: OpenSSL CMAC failed\n");
+    memset(mac, 0, 16);
+    violations++;
+  }
+}
+
+static void derive_bytes(const uint8_t *session, const uint32_t *context, uint8_t *key) {
+  uint8_t block[16];
+  register_bytes(context, block);
+  block[0] = LABEL_DATA_KEY;
+  cmac_checked(session, block, 16, key);
+}
+
+static void mic_key_bytes(const uint8_t *session, uint8_t *key) {
+  uint8_t block[16] = {LABEL_MIC_KEY};
+  cmac_checked(session, block, 16, key);
+}
+
+static void mic_bytes(const uint8_t *session, int dir, int length, const uint8_t *message,
+                      uint32_t *mic) {
+  static uint8_t text[16 + MSG_BYTES];
+  uint8_t integrity[16];
+  uint8_t tag[16];
+
+  if (length < 0) length = 0;
+  if (length > MSG_BYTES) length = MSG_BYTES;
+  mic_key_bytes(session, integrity);
+  memset(text, 0, 16);
+  text[0] = (uint8_t)(dir != 0);
+  text[1] = (uint8_t)(length >> 8);
+  text[2] = (uint8_t)length;
+  if (length) memcpy(text + 16, message, (size_t)length);
+  cmac_checked(integrity, text, 16 + length, tag);
+  mic[0] = ((uint32_t)tag[0] << 24) | ((uint32_t)tag[1] << 16) | ((uint32_t)tag[2] << 8) | tag[3];
+  mic[1] = ((uint32_t)tag[4] << 24) | ((uint32_t)tag[5] << 16) | ((uint32_t)tag[6] << 8) | tag[7];
+}
+
+void lve_model_derive_key(const uint32_t *session, const uint32_t *context, uint32_t *key) {
+  uint8_t session_bytes[16], key_bytes[16];
+  register_bytes(session, session_bytes);
+  derive_bytes(session_bytes, context, key_bytes);
+  bytes_register(key_bytes, key);
+}
+
+void lve_model_mic_key(const uint32_t *session, uint32_t *key) {
+  uint8_t session_bytes[16], key_bytes[16];
+  register_bytes(session, session_bytes);
+  mic_key_bytes(session_bytes, key_bytes);
+  bytes_register(key_bytes, key);
+}
+
+void lve_model_mic_value(const uint32_t *session, int dir, int length, const uint8_t *message,
+                         uint32_t *mic) {
+  uint8_t session_bytes[16];
+  register_bytes(session, session_bytes);
+  mic_bytes(session_bytes, dir, length, message, mic);
+}
+
+/* SESSION-KEY STORE */
+static int onus(void) { return role ? 1 : ONUS; }
+
+int lve_model_sk_rows(void) { return num_ports * onus(); }
+
+static int sk_half_flips(const sk_row_t *row, int half) {
+  const uint64_t even = 0x5555555555555555ull;
+  uint64_t select = half ? ~even : even;
+  return __builtin_popcountll(row->flips[0] & select) +
+         __builtin_popcountll(row->flips[1] & select) +
+         __builtin_popcountll(row->flips[2] & select & 0xFFFFull);
+}
+
+static int sk_outcome(const sk_row_t *row) {
+  int worst = ECC_CLEAN;
+  for (int half = 0; half < 2; half++) {
+    int flips = sk_half_flips(row, half);
+    if (flips >= 2) worst = ECC_UNCORRECTABLE;
+    else if (flips == 1 && worst == ECC_CLEAN) worst = ECC_CORRECTED;
+  }
+  return worst;
+}
+
+static int sk_halves(const sk_row_t *row) {
+  return (sk_half_flips(row, 0) ? 1 : 0) | (sk_half_flips(row, 1) ? 2 : 0);
+}
+
+static int sk_live(const sk_row_t *row) { return row->valid && !row->poisoned; }
+
+static void sk_event(int index, int uncorrectable, int source) {
+  mc->events[index][sk_halves(&mc->rows[index])][uncorrectable] |= (uint8_t)(1u << source);
+  irq_may |= uncorrectable ? LVE_IRQ_ECC_POISONED : LVE_IRQ_ECC_CORRECTED;
+}
+
+/* After a write or a flip: the scrub may find the row's error at any later time. */
+static void sk_enter(int index) {
+  sk_row_t *row = &mc->rows[index];
+  int outcome = sk_outcome(row);
+
+  if (!sk_live(row) || row->doomed) return;
+  if (outcome == ECC_CLEAN) {
+    row->pending = 0;
+  } else if (outcome == ECC_CORRECTED) {
+    row->pending = 1;
+    row->epoch[0] = irq_epoch[0];
+    sk_event(index, 0, SK_SRC_SCRUB);
+  } else if (outcome == ECC_UNCORRECTABLE) {
+    row->pending = 0;
+    row->doomed = 1;
+    row->epoch[1] = irq_epoch[1];
+    sk_event(index, 1, SK_SRC_SCRUB);
+  }
+}
+
+/* Before a rewrite or a flip: the scrub may already have counted the row's error. */
+static void sk_leave(int index, int rewrite) {
+  sk_row_t *row = &mc->rows[index];
+
+  if (!sk_live(row)) return;
+  if (row->pending) {
+    mc->corrected_extra++;
+    row->pending = 0;
+  }
+  if (row->doomed && rewrite) {
+    mc->uncorrectable_lost++;
+    ambiguities++;
+  }
+}
+
+static void sk_write(int index, const uint8_t *key, const uint64_t *flips) {
+  sk_row_t *row = &mc->rows[index];
+  sk_leave(index, 1);
+  memset(row, 0, sizeof(*row));
+  memcpy(row->key, key, 16);
+  memcpy(row->flips, flips, sizeof(row->flips));
+  row->valid = 1;
+  sk_enter(index);
+}
+
+static void sk_zeroize(int port_index) {
+  for (int onu = 0; onu < onus(); onu++) {
+    int index = port_index * onus() + onu;
+    sk_leave(index, 1);
+    memset(&mc->rows[index], 0, sizeof(sk_row_t));
+  }
+}
+
+static void sk_poison(int index) {
+  sk_row_t *row = &mc->rows[index];
+  row->poisoned = 1;
+  row->doomed = 0;
+  row->pending = 0;
+  mc->uncorrectable++;
+  irq_may |= LVE_IRQ_ECC_POISONED;
+  if (row->epoch[1] == irq_epoch[1]) irq_must |= LVE_IRQ_ECC_POISONED;
+}
+
+static void sk_correct(int index) {
+  sk_row_t *row = &mc->rows[index];
+  memset(row->flips, 0, sizeof(row->flips));
+  row->pending = 0;
+  mc->corrected++;
+  irq_may |= LVE_IRQ_ECC_CORRECTED;
+  if (row->epoch[0] == irq_epoch[0]) irq_must |= LVE_IRQ_ECC_CORRECTED;
+}
+
+/* A command's read of its session row */
+static int sk_read(int index, uint8_t *key) {
+  sk_row_t *row = &mc->rows[index];
+
+  if (!row->valid) return RES_NO_SESSION;
+  if (row->poisoned) return RES_SK_UNCORRECTABLE;
+  if (row->doomed) {
+    sk_event(index, 1, SK_SRC_COMMAND);
+    sk_poison(index);
+    return RES_SK_UNCORRECTABLE;
+  }
+  if (row->pending) {
+    sk_event(index, 0, SK_SRC_COMMAND);
+    sk_correct(index);
+  }
+  memcpy(key, row->key, 16);
+  return LVE_RES_OK;
+}
+
+/* Flips of one row with no other model call between them are placed in one cycle, so the scrub
+   cannot have repaired the row between them. */
+void lve_model_sk_flip(int index, int bit) {
+  if (mc == NULL || index < 0 || index >= lve_model_sk_rows() || bit < 0 || bit >= ECC_CODE_W)
+    return;
+  sk_row_t *row = &mc->rows[index];
+
+  int same_cycle = mc->flip_row == index && mc->flip_step == model_step;
+  if (!same_cycle) sk_leave(index, 0);
+  mc->flip_row = index;
+  mc->flip_step = model_step;
+  row->flips[bit / 64] ^= 1ull << (bit % 64);
+  if (sk_live(row) && row->doomed && sk_outcome(row) != ECC_UNCORRECTABLE) {
+    if (same_cycle) {
+      row->doomed = 0;
+    } else {
+      /* the row stays doomed, but the engine may have poisoned it or may never do so */
+      ambiguities++;
+      mc->uncorrectable_lost++;
+    }
+  }
+  sk_enter(index);
+}
+
+int lve_model_sk_row(int index, int *flips0, int *flips1, int *valid, int *poisoned) {
+  *flips0 = *flips1 = *valid = *poisoned = 0;
+  if (mc == NULL || index < 0 || index >= lve_model_sk_rows()) return -1;
+  sk_row_t *row = &mc->rows[index];
+  *flips0 = sk_half_flips(row, 0);
+  *flips1 = sk_half_flips(row, 1);
+  *valid = row->valid;
+  *poisoned = row->poisoned;
+  return sk_outcome(row);
+}
+
+void lve_model_sk_settle(void) {
+  ensure_state();
+  model_step++;
+  for (int index = 0; index < lve_model_sk_rows(); index++) {
+    sk_row_t *row = &mc->rows[index];
+    if (!sk_live(row)) continue;
+    if (row->doomed) sk_poison(index);
+    else if (row->pending) sk_correct(index);
+  }
+}
+
+void lve_model_sk_counts(uint32_t *corrected_min, uint32_t *corrected_max,
+                         uint32_t *uncorrectable_min, uint32_t *uncorrectable_max) {
+  uint64_t pending = 0, doomed = 0;
+  ensure_state();
+  for (int index = 0; index < lve_model_sk_rows(); index++) {
+    const sk_row_t *row = &mc->rows[index];
+    if (!sk_live(row)) continue;
+    pending += (uint64_t)row->pending;
+    doomed += (uint64_t)row->doomed;
+  }
+  *corrected_min = saturate(mc->corrected);
+  *corrected_max = saturate(mc->corrected + mc->corrected_extra + pending);
+  *uncorrectable_min = saturate(mc->uncorrectable);
+  *uncorrectable_max = saturate(mc->uncorrectable + mc->uncorrectable_lost + doomed);
+}
+
+int lve_model_sk_last_ok(uint32_t value) {
+  ensure_state();
+  if (value & ~SK_LAST_MASK) return 0;
+  if (!(value & SK_LAST_RECORDED)) return value == 0 && mc->corrected == 0 && mc->uncorrectable == 0;
+
+  int index = (int)(value & SK_LAST_ROW_MASK);
+  int halves = (int)((value >> SK_LAST_HALVES_SHIFT) & 3u);
+  int uncorrectable = (value & SK_LAST_UNCORRECTABLE) != 0;
+  int source = (int)((value >> SK_LAST_SOURCE_SHIFT) & 1u);
+  if (index >= lve_model_sk_rows()) return 0;
+  return (mc->events[index][halves][uncorrectable] >> source) & 1;
+}
+
+int lve_model_mic_irq(void) { return mc != NULL && mc->mic_irq; }
+
+/* Errors still waiting for the scrub may be counted after an interrupt clear. */
+static void mc_irq_clear(uint32_t bits) {
+  if (bits & IRQ_MIC_MISMATCH) mc->mic_irq = 0;
+  for (int index = 0; index < lve_model_sk_rows(); index++) {
+    const sk_row_t *row = &mc->rows[index];
+    if (!sk_live(row)) continue;
+    if ((bits & LVE_IRQ_ECC_POISONED) && row->doomed) irq_may |= LVE_IRQ_ECC_POISONED;
+    if ((bits & LVE_IRQ_ECC_CORRECTED) && row->pending) irq_may |= LVE_IRQ_ECC_CORRECTED;
+  }
+}
+
+/* MESSAGE COMMANDS */
+static int key_registers_written(void) {
+  return mc->written[0] && mc->written[1] && mc->written[2] && mc->written[3];
+}
+
+static int target_bad(void) {
+  return TARGET_PORT(mc->target) >= num_ports || TARGET_BCAST(mc->target) ||
+         TARGET_ONU(mc->target) >= onus();
+}
+
+static int mc_command(int opcode) {
+  int port_index = TARGET_PORT(mc->target);
+  int onu = TARGET_ONU(mc->target);
+  int index = port_index * onus() + onu;
+  int length = MSG_LENGTH(mc->msg);
+  int result;
+  uint8_t session[16];
+
+  if (target_bad()) {
+    result = LVE_RES_BAD_ARGUMENT;
+  } else if (opcode == OP_SK_LOAD) {
+    if (key_registers_written()) {
+      uint8_t key[16];
+      uint64_t flips[3];
+      register_bytes(mc->key, key);
+      injection_mask(port_index, 1, flips);
+      sk_write(index, key, flips);
+      result = LVE_RES_OK;
+    } else {
+      result = LVE_RES_BAD_ARGUMENT;
+    }
+  } else if (opcode == OP_DERIVE) {
+    result = sk_read(index, session);
+    if (result == LVE_RES_OK) {
+      uint8_t derived[16];
+      derive_bytes(session, mc->context, derived);
+      result = key_load(port_index, onu, TARGET_SLOT(mc->target), derived);
+    }
+  } else if (length > MSG_BYTES) {
+    result = LVE_RES_BAD_ARGUMENT;
+  } else {
+    uint32_t mic[2];
+    mic_undo_t *undo = &mc->undo;
+    undo->row = index;
+    undo->saved = mc->rows[index];
+    undo->corrected = mc->corrected;
+    undo->uncorrectable = mc->uncorrectable;
+    undo->irq_must = irq_must;
+    memcpy(undo->mic, mc->mic, sizeof(undo->mic));
+    undo->mic_fails = mc->mic_fails;
+    undo->mic_irq = mc->mic_irq;
+
+    result = sk_read(index, session);
+    if (result == LVE_RES_OK) {
+      mic_bytes(session, MSG_DIR(mc->msg), length, mc->buffer, mic);
+      if (!MSG_MIC8(mc->msg)) mic[1] = 0;
+      if (opcode == OP_MIC_GEN) {
+        memcpy(mc->mic, mic, sizeof(mic));
+      } else if (mic[0] != mc->mic[0] || (MSG_MIC8(mc->msg) && mic[1] != mc->mic[1])) {
+        result = RES_MIC_MISMATCH;
+        if (mc->mic_fails < LVE_ECC_COUNT_MAX) mc->mic_fails++;
+        mc->mic_irq = 1;
+      }
+    }
+  }
+  mc->result = MC_RESULT_ENDED | (uint32_t)result;
+  return result;
+}
+
+/* The read of the session row may or may not have happened before the abort, so the row goes
+   back to the state it had, which leaves its error to the scrub's free order. */
+void lve_model_mic_abort(void) {
+  ensure_state();
+  model_step++;
+  mic_undo_t *undo = &mc->undo;
+
+  if (mc->last_opcode != OP_MIC_GEN && mc->last_opcode != OP_MIC_CHECK) return;
+  if (undo->row >= 0 && undo->row < SK_MAX_ROWS) mc->rows[undo->row] = undo->saved;
+  mc->corrected = undo->corrected;
+  mc->uncorrectable = undo->uncorrectable;
+  irq_must = undo->irq_must;
+  memcpy(mc->mic, undo->mic, sizeof(mc->mic));
+  mc->mic_fails = undo->mic_fails;
+  mc->mic_irq = undo->mic_irq;
+  mc->result = MC_RESULT_ENDED | RES_ABORTED;
+  mc->last_opcode = -1;
+}
+
+void lve_model_set_busy(int busy) {
+  ensure_state();
+  model_step++;
+  mc->busy = busy != 0;
+}
+
+static int message_running(void) {
+  return mc->busy && (mc->last_opcode == OP_MIC_GEN || mc->last_opcode == OP_MIC_CHECK);
+}
+
+/* REGISTERS FROM 0x180 AND THE BUFFER */
+static void mc_write(uint32_t address, uint32_t value) {
+  if (address >= REG_BUFFER && address < REG_MAP_END) {
+    uint32_t byte = (address - REG_BUFFER) & ~3u;
+    for (int lane = 0; lane < 4; lane++) mc->buffer[byte + lane] = (uint8_t)(value >> (24 - 8 * lane));
+    return;
+  }
+  if (address >= LVE_KEY(0) && address <= LVE_KEY(3) && (address & 3u) == 0) {
+    int word = (int)((address - LVE_KEY(0)) / 4);
+    mc->key[word] = value;
+    mc->written[word] = 1;
+    return;
+  }
+  if (address >= REG_MC_CTX(0) && address <= REG_MC_CTX(3) && (address & 3u) == 0) {
+    int word = (int)((address - REG_MC_CTX(0)) / 4);
+    mc->context[word] = word ? value : value & CTX0_MASK;
+    return;
+  }
+  switch (address) {
+    case LVE_CMD_PORT_ID: mc->cmd_port_id = value & LVE_CMD_PORT_ID_MASK; break;
+    case LVE_CMD_ENTRY: mc->cmd_entry = value & CMD_ENTRY_MASK; break;
+    case LVE_CMD_FRAME_LO: mc->cmd_frame[0] = value; break;
+    case LVE_CMD_FRAME_HI: mc->cmd_frame[1] = value & LVE_CMD_FRAME_HI_MASK; break;
+    case LVE_CNT_SEL: mc->cnt_sel = value & (LVE_CNT_SEL_CLASS_MASK | LVE_CNT_SEL_PD_MASK); break;
+    case LVE_IRQ_ENABLE: mc->irq_enable = value & IRQ_ENABLE_MASK; break;
+    case REG_MC_TARGET: mc->target = value & TARGET_MASK; break;
+    case REG_MC_MSG: mc->msg = value & MSG_MASK; break;
+    case REG_MIC(0): mc->mic[0] = value; break;
+    case REG_MIC(1): mc->mic[1] = value; break;
+    default: break;
+  }
+}
+
+/* 1 for the registers from 0x180 up whose value the model knows, and the buffer */
+static int mc_read(uint32_t address, uint32_t *value) {
+  *value = 0;
+  if (address >= REG_BUFFER && address < REG_MAP_END) {
+    uint32_t byte = (address - REG_BUFFER) & ~3u;
+    for (int lane = 0; lane < 4; lane++) *value |= (uint32_t)mc->buffer[byte + lane] << (24 - 8 * lane);
+    return 1;
+  }
+  if (address >= REG_MC_CTX(0) && address <= REG_MC_CTX(3) && (address & 3u) == 0) {
+    *value = mc->context[(address - REG_MC_CTX(0)) / 4];
+    return 1;
+  }
+  switch (address) {
+    case REG_MC_TARGET: *value = mc->target; return 1;
+    case REG_MC_MSG: *value = mc->msg; return 1;
+    case REG_MIC(0): *value = mc->mic[0]; return 1;
+    case REG_MIC(1): *value = mc->mic[1]; return 1;
+    case REG_MC_RESULT: *value = mc->result; return 1;
+    case REG_MIC_FAILS: *value = saturate(mc->mic_fails); return 1;
+    default: return 0;
+  }
+}
+
+/* ENGINE ACCESS */
+enum { ACCESS_OK = 0, ACCESS_ERROR = 1, ACCESS_UNKNOWN = 2, ACCESS_FREE = -1 };
+
+static int cmd_write(uint32_t value, int secure) {
+  int opcode = (int)(value & LVE_CMD_OPCODE_MASK);
+  int port_index = (int)((value & LVE_CMD_PORT_MASK) >> LVE_CMD_PORT_SHIFT);
+  int read_word;
+
+  if (!engine_ready) return ACCESS_ERROR;
+  if (opcode >= (int)LVE_OP_KEY_LOAD && opcode <= OP_MIC_CHECK && !secure) return ACCESS_ERROR;
+  if (mc->busy) {
+    if (opcode != LVE_OP_ZEROIZE || !message_running()) return ACCESS_ERROR;
+    lve_model_mic_abort();
+  }
+  lve_model_command(opcode, port_index, (int)mc->cmd_port_id, (int)mc->cmd_entry, NULL,
+                    ((uint64_t)mc->cmd_frame[1] << 32) | mc->cmd_frame[0], &read_word);
+  return ACCESS_OK;
+}
+
+static int read_only(int write, uint32_t value, uint32_t *read_value) {
+  if (write) return ACCESS_ERROR;
+  *read_value = value;
+  return ACCESS_OK;
 }
 
 int lve_model_access(int write, int address, uint32_t data, int prot, uint32_t *read_value) {
-  (void)write; (void)address; (void)data; (void)prot; (void)read_value;
-  unfinished("lve_model_access");
-  return 1;
+  uint32_t at = (uint32_t)address;
+  int secure = (prot & 3) == (int)LVE_KEY_PPROT_PRIVILEGED;
+
+  ensure_state();
+  model_step++;
+  *read_value = 0;
+  if (address < 0 || at >= REG_MAP_END || (at & 3u)) return ACCESS_FREE;
+
+  /* message buffer */
+  if (at >= REG_BUFFER) {
+    if (!engine_ready) return ACCESS_FREE;
+    if (!secure || message_running()) return ACCESS_ERROR;
+    if (write) mc_write(at, data);
+    else mc_read(at, read_value);
+    return ACCESS_OK;
+  }
+
+  /* arguments of the message commands */
+  if (at >= REG_MC_TARGET && at <= REG_MIC(1)) {
+    if (!secure) return ACCESS_ERROR;
+    if (write && at >= REG_MIC(0) && message_running()) return ACCESS_ERROR;
+    if (write) mc_write(at, data);
+    else mc_read(at, read_value);
+    return ACCESS_OK;
+  }
+
+  /* per-port ECC registers, absent ports read zero */
+  if (at >= LVE_ECC_CORR(0) && at < REG_MC_TARGET) {
+    if (write) return ACCESS_ERROR;
+    return (int)((at - LVE_ECC_CORR(0)) / LVE_ECC_STRIDE) >= num_ports ? ACCESS_OK : ACCESS_UNKNOWN;
+  }
+
+  /* pipeline counters */
+  if (at >= LVE_PIPE_LO(0) && at <= LVE_PIPE_HI(4)) {
+    if (write) return ACCESS_ERROR;
+    return (int)((at - LVE_PIPE_LO(0)) / 8) >= build_pipelines() ? ACCESS_OK : ACCESS_UNKNOWN;
+  }
+
+  if (at >= LVE_KEY(0) && at <= LVE_KEY(3)) {
+    if (!write) return ACCESS_OK;
+    if (!secure) return ACCESS_ERROR;
+    mc_write(at, data);
+    return ACCESS_OK;
+  }
+
+  switch (at) {
+    case LVE_ID:
+    case LVE_VERSION:
+    case LVE_CONFIG: {
+      uint32_t value = 0;
+      lve_model_read(address, &value);
+      return read_only(write, value, read_value);
+    }
+
+    case LVE_FRAME_LEN_DS:
+    case LVE_FRAME_LEN_US:
+    case LVE_GRACE:
+    case LVE_RX_POLICY:
+    case LVE_ECC_CTRL:
+    case LVE_ECC_INJECT:
+    case LVE_CMD_PORT_ID:
+    case LVE_CMD_ENTRY:
+    case LVE_CMD_FRAME_LO:
+    case LVE_CMD_FRAME_HI:
+    case LVE_CNT_SEL:
+    case LVE_IRQ_ENABLE:
+      if (write) {
+        lve_model_write(address, (int)data);
+        return ACCESS_OK;
+      }
+      switch (at) {
+        case LVE_ECC_CTRL: *read_value = reg_ecc_ctrl; break;
+        case LVE_ECC_INJECT: *read_value = reg_ecc_inject; break;
+        case LVE_CMD_PORT_ID: *read_value = mc->cmd_port_id; break;
+        case LVE_CMD_ENTRY: *read_value = mc->cmd_entry; break;
+        case LVE_CMD_FRAME_LO: *read_value = mc->cmd_frame[0]; break;
+        case LVE_CMD_FRAME_HI: *read_value = mc->cmd_frame[1]; break;
+        case LVE_CNT_SEL: *read_value = mc->cnt_sel; break;
+        case LVE_IRQ_ENABLE: *read_value = mc->irq_enable; break;
+        default: lve_model_read(address, read_value); break;
+      }
+      return ACCESS_OK;
+
+    case LVE_IRQ_STATUS:
+      if (!write) return ACCESS_UNKNOWN;
+      lve_model_write(address, (int)data);
+      return ACCESS_OK;
+
+    case LVE_CMD:
+      return write ? cmd_write(data, secure) : ACCESS_OK;
+
+    case LVE_CMD_STATUS:
+      return read_only(write, mc->cmd_status, read_value);
+
+    case LVE_CMD_READ:
+      if (write) return ACCESS_ERROR;
+      if (!mc->cmd_read_known) return ACCESS_UNKNOWN;
+      *read_value = mc->cmd_read;
+      return ACCESS_OK;
+
+    case LVE_SNAP:
+      return ACCESS_OK;
+
+    case REG_MC_RESULT:
+    case REG_MIC_FAILS: {
+      uint32_t value = 0;
+      mc_read(at, &value);
+      return read_only(write, value, read_value);
+    }
+
+    case LVE_STATUS:
+    case LVE_SNAP_CYCLES_LO:
+    case LVE_SNAP_CYCLES_HI:
+    case LVE_CNT_FRAGS_LO:
+    case LVE_CNT_FRAGS_HI:
+    case LVE_CNT_BYTES_LO:
+    case LVE_CNT_BYTES_HI:
+    case REG_SK_CORR:
+    case REG_SK_UNCORR:
+    case REG_SK_LAST:
+    case REG_SK_PASSES:
+      return write ? ACCESS_ERROR : ACCESS_UNKNOWN;
+
+    default:
+      return ACCESS_ERROR;
+  }
 }
-void lve_model_set_busy(int busy) { (void)busy; unfinished("lve_model_set_busy"); }
-void lve_model_mic_abort(void) { unfinished("lve_model_mic_abort"); }
-int lve_model_cmac(const uint8_t *key, const uint8_t *msg, int len, uint8_t *mac) {
-  (void)key; (void)msg; (void)len; (void)mac;
-  unfinished("lve_model_cmac");
-  return 1;
-}
-void lve_model_derive_key(const uint32_t *session, const uint32_t *context, uint32_t *key) {
-  (void)session; (void)context; (void)key;
-  unfinished("lve_model_derive_key");
-}
-void lve_model_mic_key(const uint32_t *session, uint32_t *key) {
-  (void)session; (void)key;
-  unfinished("lve_model_mic_key");
-}
-void lve_model_mic_value(const uint32_t *session, int dir, int length, const uint8_t *message,
-                         uint32_t *mic) {
-  (void)session; (void)dir; (void)length; (void)message; (void)mic;
-  unfinished("lve_model_mic_value");
-}
-int lve_model_sk_rows(void) { unfinished("lve_model_sk_rows"); return 0; }
-void lve_model_sk_flip(int row, int bit) { (void)row; (void)bit; unfinished("lve_model_sk_flip"); }
-int lve_model_sk_row(int row, int *flips0, int *flips1, int *valid, int *poisoned) {
-  (void)row; (void)flips0; (void)flips1; (void)valid; (void)poisoned;
-  unfinished("lve_model_sk_row");
-  return -1;
-}
-void lve_model_sk_settle(void) { unfinished("lve_model_sk_settle"); }
-void lve_model_sk_counts(uint32_t *corrected_min, uint32_t *corrected_max,
-                         uint32_t *uncorrectable_min, uint32_t *uncorrectable_max) {
-  (void)corrected_min; (void)corrected_max; (void)uncorrectable_min; (void)uncorrectable_max;
-  unfinished("lve_model_sk_counts");
-}
-int lve_model_sk_last_ok(uint32_t value) { (void)value; unfinished("lve_model_sk_last_ok"); return 0; }
-int lve_model_mic_irq(void) { unfinished("lve_model_mic_irq"); return 0; }

@@ -1311,7 +1311,7 @@ static void register_cases(void) {
   lve_model_set_role(0);
   lve_model_init(8);
   lve_model_set_beat_bytes(8);
-  check(lve_model_read(LVE_VERSION, &value) && value == 0x00010300u, "VERSION", 0x00010300u,
+  check(lve_model_read(LVE_VERSION, &value) && value == 0x00010400u, "VERSION", 0x00010400u,
         value);
   check(lve_model_read(LVE_ID, &value) && value == 0x4C564530u, "ID", 0x4C564530u, value);
   check(lve_model_read(LVE_CONFIG, &value) && value == 0x2048u, "CONFIG default", 0x2048u, value);
@@ -1329,7 +1329,7 @@ static void register_cases(void) {
   check(!lve_model_read(LVE_CMD_STATUS, &value), "CMD_STATUS not predicted", 0, 1);
 
   /* the register header against the same values */
-  check(LVE_VERSION_VALUE == 0x00010300u, "header VERSION", 0x00010300u, LVE_VERSION_VALUE);
+  check(LVE_VERSION_VALUE == 0x00010400u, "header VERSION", 0x00010400u, LVE_VERSION_VALUE);
   check(LVE_FRAME_LEN_RESET == MAX_FRAME && LVE_FRAME_LEN_MAX == MAX_FRAME &&
             LVE_FRAME_LEN_MIN == 8u && LVE_FRAME_LEN_MASK == 0x7FFF8u,
         "header frame length", MAX_FRAME, LVE_FRAME_LEN_RESET);
@@ -1350,7 +1350,839 @@ static void register_cases(void) {
   lve_model_set_role(0);
 }
 
-int main(void) {
+/* INDEPENDENT AES-CMAC */
+/* CMAC written out from AES-ECB, so that a misuse of the library's CMAC shows as a mismatch */
+static void ecb_block(const uint8_t *key, const uint8_t *in, uint8_t *out) {
+  EVP_CIPHER_CTX *context = EVP_CIPHER_CTX_new();
+  int length = 0;
+  uint8_t buffer[32];
+  int ok = context != NULL && EVP_EncryptInit_ex(context, EVP_aes_128_ecb(), NULL, key, NULL) == 1 &&
+           EVP_CIPHER_CTX_set_padding(context, 0) == 1 &&
+           EVP_EncryptUpdate(context, buffer, &length, in, 16) == 1 && length == 16;
+  check(ok, "AES-ECB of the independent CMAC", 1, (uint64_t)ok);
+  memcpy(out, buffer, 16);
+  EVP_CIPHER_CTX_free(context);
+}
+
+static void double_block(const uint8_t *in, uint8_t *out) {
+  int carry = in[0] >> 7;
+  for (int index = 0; index < 15; index++) out[index] = (uint8_t)((in[index] << 1) | (in[index + 1] >> 7));
+  out[15] = (uint8_t)(in[15] << 1);
+  if (carry) out[15] ^= 0x87;
+}
+
+static void hand_subkeys(const uint8_t *key, uint8_t *l, uint8_t *k1, uint8_t *k2) {
+  const uint8_t zero[16] = {0};
+  ecb_block(key, zero, l);
+  double_block(l, k1);
+  double_block(k1, k2);
+}
+
+static void hand_cmac(const uint8_t *key, const uint8_t *message, int length, uint8_t *tag) {
+  uint8_t l[16], k1[16], k2[16], state[16] = {0}, last[16];
+  int blocks = length == 0 ? 1 : (length + 15) / 16;
+  int complete = length > 0 && length % 16 == 0;
+
+  hand_subkeys(key, l, k1, k2);
+  for (int block = 0; block < blocks - 1; block++) {
+    for (int index = 0; index < 16; index++) state[index] ^= message[16 * block + index];
+    ecb_block(key, state, state);
+  }
+  int tail = length - 16 * (blocks - 1);
+  memset(last, 0, 16);
+  memcpy(last, message + 16 * (blocks - 1), (size_t)tail);
+  if (!complete) last[tail] = 0x80;
+  for (int index = 0; index < 16; index++) last[index] ^= complete ? k1[index] : k2[index];
+  for (int index = 0; index < 16; index++) state[index] ^= last[index];
+  ecb_block(key, state, tag);
+}
+
+/* register words, byte 4n in [31:24] of word n */
+static void words_bytes(const uint32_t *words, uint8_t *bytes) {
+  for (int word = 0; word < 4; word++)
+    for (int lane = 0; lane < 4; lane++) bytes[4 * word + lane] = (uint8_t)(words[word] >> (24 - 8 * lane));
+}
+
+static uint32_t bytes_word(const uint8_t *bytes) {
+  return ((uint32_t)bytes[0] << 24) | ((uint32_t)bytes[1] << 16) | ((uint32_t)bytes[2] << 8) |
+         bytes[3];
+}
+
+static void hand_derive(const uint32_t *session, const uint32_t *context, uint32_t *key) {
+  uint8_t session_bytes[16], block[16], tag[16];
+  words_bytes(session, session_bytes);
+  words_bytes(context, block);
+  block[0] = 0x01;
+  hand_cmac(session_bytes, block, 16, tag);
+  for (int word = 0; word < 4; word++) key[word] = bytes_word(tag + 4 * word);
+}
+
+static void hand_mic(const uint32_t *session, int dir, int length, const uint8_t *message,
+                     uint32_t *mic) {
+  static uint8_t text[16 + 2048];
+  uint8_t session_bytes[16], block[16] = {0x02}, integrity[16], tag[16];
+  words_bytes(session, session_bytes);
+  hand_cmac(session_bytes, block, 16, integrity);
+  memset(text, 0, 16);
+  text[0] = (uint8_t)dir;
+  text[1] = (uint8_t)(length >> 8);
+  text[2] = (uint8_t)length;
+  memcpy(text + 16, message, (size_t)length);
+  hand_cmac(integrity, text, 16 + length, tag);
+  mic[0] = bytes_word(tag);
+  mic[1] = bytes_word(tag + 4);
+}
+
+/* RFC 4493 FIXTURE */
+static int hex_bytes(const char *text, uint8_t *bytes, int limit) {
+  int length = 0;
+  if (strcmp(text, "-") == 0) return 0;
+  while (text[0] && text[1] && length < limit) {
+    unsigned value;
+    if (sscanf(text, "%2x", &value) != 1) return -1;
+    bytes[length++] = (uint8_t)value;
+    text += 2;
+  }
+  return text[0] ? -1 : length;
+}
+
+static void fixture_cases(const char *path) {
+  FILE *file = path ? fopen(path, "r") : NULL;
+  char line[512], first[64], second[64], third[256], fourth[64];
+  uint8_t key[16], message[64], tag[16], value[16], seen[16];
+  uint8_t l[16], k1[16], k2[16];
+  int have_key = 0, examples = 0, subkeys = 0;
+
+  check(file != NULL, "RFC 4493 fixture opens", 1, 0);
+  if (file == NULL) return;
+  if (fgets(line, sizeof(line), file) == NULL) line[0] = 0;
+  check(strncmp(line, "source RFC 4493", 15) == 0, "fixture names its source", 1, 0);
+
+  while (fgets(line, sizeof(line), file) != NULL) {
+    int fields = sscanf(line, "%63s %63s %255s %63s", first, second, third, fourth);
+    if (fields <= 0) continue;
+    if (strcmp(first, "key") == 0 && fields == 2) {
+      have_key = hex_bytes(second, key, 16) == 16;
+      check(have_key, "fixture key", 16, 0);
+      if (have_key) hand_subkeys(key, l, k1, k2);
+    } else if (strcmp(first, "subkey") == 0 && fields == 3 && have_key) {
+      const uint8_t *mine = strcmp(second, "L") == 0 ? l : strcmp(second, "K1") == 0 ? k1 : k2;
+      int ok = hex_bytes(third, value, 16) == 16 && memcmp(mine, value, 16) == 0;
+      check(ok, second, value[0], mine[0]);
+      subkeys++;
+    } else if (strcmp(first, "example") == 0 && have_key) {
+      char message_text[256], tag_text[64];
+      int number = 0, length = 0;
+      if (sscanf(line, "example %d %d %255s %63s", &number, &length, message_text, tag_text) != 4 ||
+          hex_bytes(message_text, message, 64) != length || hex_bytes(tag_text, tag, 16) != 16) {
+        check(0, "fixture example line", 0, 1);
+        continue;
+      }
+      int status = lve_model_cmac(key, message, length, seen);
+      check(status == 0 && memcmp(seen, tag, 16) == 0, "libcrypto CMAC against RFC 4493",
+            tag[0], seen[0]);
+      hand_cmac(key, message, length, seen);
+      check(memcmp(seen, tag, 16) == 0, "independent CMAC against RFC 4493", tag[0], seen[0]);
+      examples++;
+    } else if (strcmp(first, "source") != 0) {
+      check(0, "fixture line known", 0, 1);
+    }
+  }
+  fclose(file);
+  check(examples == 4, "RFC 4493 examples", 4, (uint64_t)examples);
+  check(subkeys == 3, "RFC 4493 subkeys", 3, (uint64_t)subkeys);
+}
+
+/* MANAGEMENT CRYPTO */
+#define SECURE      0x1
+#define NON_SECURE  0x3
+#define MC_TARGET   0x180
+#define MC_MSG      0x184
+#define MC_CTX(n)   (0x188 + 4 * (n))
+#define MIC(n)      (0x198 + 4 * (n))
+#define MC_RESULT   0x1A0
+#define MIC_FAILS   0x1A4
+#define SK_CORR     0x1A8
+#define SK_LAST     0x1B0
+#define BUFFER(w)   (0x800 + 4 * (w))
+#define OP_SK_LOAD  8
+#define OP_DERIVE   9
+#define OP_MIC_GEN  10
+#define OP_MIC_CHECK 11
+#define RES_NO_SESSION 15
+#define RES_SK_UNCORR 16
+#define RES_MISMATCH 17
+#define RES_ABORTED 18
+
+static int put(int address, uint32_t data) {
+  uint32_t value;
+  return lve_model_access(1, address, data, SECURE, &value);
+}
+
+static uint32_t get(int address) {
+  uint32_t value = 0xDEADBEEFu;
+  int status = lve_model_access(0, address, 0, SECURE, &value);
+  check(status == 0, "secure read completes", 0, (uint64_t)status);
+  return value;
+}
+
+static uint32_t target_word(int port, int onu, int bcast, int slot) {
+  return (uint32_t)port | ((uint32_t)onu << 8) | ((uint32_t)bcast << 15) | ((uint32_t)slot << 16);
+}
+
+static uint32_t msg_word(int length, int dir, int mic8) {
+  return (uint32_t)length | ((uint32_t)dir << 16) | ((uint32_t)mic8 << 20);
+}
+
+static void put_key(const uint32_t *key) {
+  for (int word = 0; word < 4; word++) put(LVE_KEY(word), key[word]);
+}
+
+/* CMD write, then the result from CMD_STATUS */
+static int run(int opcode, int port) {
+  int status = put(LVE_CMD, (uint32_t)opcode | ((uint32_t)port << 8));
+  check(status == 0, "CMD write completes", 0, (uint64_t)status);
+  uint32_t word = get(LVE_CMD_STATUS);
+  check((word & 3u) == 2u, "CMD_STATUS done", 2, word & 3u);
+  return (int)((word >> 8) & 0x1F);
+}
+
+static int session_load(int port, int onu, const uint32_t *key) {
+  put(MC_TARGET, target_word(port, onu, 0, 0));
+  put_key(key);
+  return run(OP_SK_LOAD, 0);
+}
+
+static void put_message(const uint8_t *message, int length) {
+  for (int word = 0; word < (length + 3) / 4; word++) {
+    uint8_t bytes[4] = {0};
+    for (int lane = 0; lane < 4 && 4 * word + lane < length; lane++) bytes[lane] = message[4 * word + lane];
+    put(BUFFER(word), bytes_word(bytes));
+  }
+}
+
+static void counts(uint32_t *values) {
+  lve_model_sk_counts(&values[0], &values[1], &values[2], &values[3]);
+}
+
+static int counts_are(uint32_t corrected_min, uint32_t corrected_max, uint32_t uncorrectable_min,
+                      uint32_t uncorrectable_max) {
+  uint32_t values[4];
+  counts(values);
+  int same = values[0] == corrected_min && values[1] == corrected_max &&
+             values[2] == uncorrectable_min && values[3] == uncorrectable_max;
+  if (!same)
+    printf("session-key counts %u %u %u %u, expected %u %u %u %u\n", values[0], values[1],
+           values[2], values[3], corrected_min, corrected_max, uncorrectable_min, uncorrectable_max);
+  return same;
+}
+
+static uint32_t sk_last(int row, int halves, int uncorrectable, int source) {
+  return (1u << 31) | (uint32_t)row | ((uint32_t)halves << 10) | ((uint32_t)uncorrectable << 12) |
+         ((uint32_t)source << 13);
+}
+
+static void crypto_function_cases(void) {
+  uint32_t session[4] = {0x2b7e1516, 0x28aed2a6, 0xabf71588, 0x09cf4f3c};
+  uint32_t context[4] = {0xFF010203, 0x04050607, 0x08090a0b, 0x0c0d0e0f};
+  uint32_t seen[4], expected[4], mic[2], want[2];
+  static uint8_t message[2048];
+  const int lengths[] = {0, 1, 3, 15, 16, 17, 31, 32, 33, 48, 255, 256, 1000, 2047, 2048};
+
+  for (int index = 0; index < 2048; index++) message[index] = (uint8_t)(index * 37 + 11);
+  for (int round = 0; round < 4; round++) {
+    lve_model_derive_key(session, context, seen);
+    hand_derive(session, context, expected);
+    check(memcmp(seen, expected, 16) == 0, "derived key", expected[0], seen[0]);
+    context[0] ^= 0xA5000000u;
+    lve_model_derive_key(session, context, expected);
+    check(memcmp(seen, expected, 16) == 0, "MC_CTX0[31:24] ignored", expected[0], seen[0]);
+
+    uint8_t session_bytes[16], block[16] = {0x02}, integrity[16];
+    words_bytes(session, session_bytes);
+    hand_cmac(session_bytes, block, 16, integrity);
+    lve_model_mic_key(session, seen);
+    for (int word = 0; word < 4; word++) expected[word] = bytes_word(integrity + 4 * word);
+    check(memcmp(seen, expected, 16) == 0, "integrity key", expected[0], seen[0]);
+
+    for (size_t index = 0; index < sizeof(lengths) / sizeof(lengths[0]); index++)
+      for (int dir = 0; dir < 2; dir++) {
+        lve_model_mic_value(session, dir, lengths[index], message, mic);
+        hand_mic(session, dir, lengths[index], message, want);
+        check(mic[0] == want[0] && mic[1] == want[1], "MIC value", want[0], mic[0]);
+      }
+    lve_model_mic_value(session, 0, 16, message, mic);
+    lve_model_mic_value(session, 1, 16, message, want);
+    check(mic[0] != want[0], "direction enters the MIC", want[0], mic[0]);
+
+    for (int word = 0; word < 4; word++) {
+      session[word] = session[word] * 2654435761u + 0x9e3779b9u;
+      context[word] ^= session[word];
+    }
+  }
+}
+
+static void access_rule_cases(void) {
+  uint32_t value;
+  const int protected_registers[] = {MC_TARGET, MC_MSG, MC_CTX(0), MC_CTX(1), MC_CTX(2),
+                                     MC_CTX(3), MIC(0), MIC(1), BUFFER(0), BUFFER(511)};
+
+  lve_model_select(0);
+  lve_model_set_role(0);
+  lve_model_init(2);
+  lve_model_set_beat_bytes(8);
+
+  /* before ready */
+  check(put(LVE_CMD, LVE_OP_INSERT) == 1, "CMD write before ready", 1, 0);
+  check(lve_model_access(0, BUFFER(3), 0, SECURE, &value) == -1, "buffer before ready is free",
+        (uint64_t)-1, 0);
+  check(put(MC_TARGET, 0x101) == 0, "MC_TARGET write before ready", 0, 1);
+  lve_model_set_ready(1);
+
+  check(get(LVE_VERSION) == 0x00010400u, "VERSION 1.4", 0x00010400u, get(LVE_VERSION));
+  check(lve_model_access(1, LVE_VERSION, 1, SECURE, &value) == 1, "VERSION read-only", 1, 0);
+  const int unmapped[] = {0x028, 0x02C, 0x04C, 0x06C, 0x0C8, 0x1B8, 0x1BC, 0x400, 0x7FC};
+  for (size_t index = 0; index < sizeof(unmapped) / sizeof(unmapped[0]); index++) {
+    value = 1;
+    int status = lve_model_access(0, unmapped[index], 0, SECURE, &value);
+    check(status == 1 && value == 0, "unmapped read", (uint64_t)unmapped[index], (uint64_t)status);
+    check(lve_model_access(1, unmapped[index], 0, SECURE, &value) == 1, "unmapped write",
+          (uint64_t)unmapped[index], 0);
+  }
+  const int read_only[] = {MC_RESULT, MIC_FAILS, SK_CORR, 0x1AC, SK_LAST, 0x1B4, LVE_CMD_STATUS};
+  for (size_t index = 0; index < sizeof(read_only) / sizeof(read_only[0]); index++)
+    check(lve_model_access(1, read_only[index], 0, SECURE, &value) == 1, "read-only write",
+          (uint64_t)read_only[index], 0);
+  check(get(MC_RESULT) == 0 && get(MIC_FAILS) == 0, "MC_RESULT and MIC_FAILS out of reset", 0,
+        get(MC_RESULT));
+
+  /* secure privileged only, for each other PPROT */
+  for (size_t index = 0; index < sizeof(protected_registers) / sizeof(protected_registers[0]); index++) {
+    int address = protected_registers[index];
+    check(put(address, 0x00FFFF07u) == 0, "secure privileged write", 0, 1);
+    uint32_t before = get(address);
+    for (int prot = 0; prot < 4; prot++) {
+      if (prot == SECURE) continue;
+      value = 7;
+      check(lve_model_access(0, address, 0, prot, &value) == 1 && value == 0,
+            "other PPROT read refused", (uint64_t)address, (uint64_t)prot);
+      check(lve_model_access(1, address, 0x12345678u, prot, &value) == 1,
+            "other PPROT write refused", (uint64_t)address, (uint64_t)prot);
+    }
+    check(get(address) == before, "refused write has no effect", before, get(address));
+  }
+  put(MC_TARGET, 0xFFFFFFFFu);
+  check(get(MC_TARGET) == 0x1FF07u, "MC_TARGET fields", 0x1FF07u, get(MC_TARGET));
+  put(MC_MSG, 0xFFFFFFFFu);
+  check(get(MC_MSG) == 0x110FFFu, "MC_MSG fields", 0x110FFFu, get(MC_MSG));
+  put(MC_CTX(0), 0xFFFFFFFFu);
+  check(get(MC_CTX(0)) == 0x00FFFFFFu, "MC_CTX0 label byte reads 0", 0x00FFFFFFu, get(MC_CTX(0)));
+  put(MC_CTX(3), 0xFFFFFFFFu);
+  check(get(MC_CTX(3)) == 0xFFFFFFFFu, "MC_CTX3 whole", 0xFFFFFFFFu, get(MC_CTX(3)));
+
+  for (int word = 0; word < 4; word++)
+    for (int prot = 0; prot < 4; prot++) {
+      int status = lve_model_access(1, LVE_KEY(word), 0x1111u, prot, &value);
+      check(status == (prot == SECURE ? 0 : 1), "KEY write PPROT", prot == SECURE ? 0 : 1,
+            (uint64_t)status);
+      value = 5;
+      status = lve_model_access(0, LVE_KEY(word), 0, prot, &value);
+      check(status == 0 && value == 0, "KEY reads zero", 0, value);
+    }
+
+  /* CMD writes: opcodes 5 to 11 secure privileged only, 1 to 4 open */
+  for (int opcode = 1; opcode <= 11; opcode++)
+    for (int prot = 0; prot < 4; prot++) {
+      if (prot == SECURE) continue;
+      int status = lve_model_access(1, LVE_CMD, (uint32_t)opcode, prot, &value);
+      int refused = opcode >= 5;
+      check(status == refused, "CMD write PPROT", (uint64_t)refused, (uint64_t)status);
+    }
+  check(run(12, 0) == LVE_RES_BAD_ARGUMENT, "unknown opcode", LVE_RES_BAD_ARGUMENT, 0);
+  check(run(0, 0) == LVE_RES_BAD_ARGUMENT, "opcode 0", LVE_RES_BAD_ARGUMENT, 0);
+  check(lve_model_access(0, LVE_CMD, 0, SECURE, &value) == 0 && value == 0, "CMD reads zero", 0,
+        value);
+}
+
+static void key_register_cases(void) {
+  const uint32_t key[4] = {0x00112233, 0x44556677, 0x8899aabb, 0xccddeeff};
+  int flips0, flips1, valid, poisoned;
+
+  lve_model_select(0);
+  lve_model_set_role(0);
+  lve_model_init(2);
+  lve_model_set_ready(1);
+
+  /* key load: every key register written since it was last cleared */
+  put(LVE_CMD_ENTRY, (uint32_t)entry_word(3, 0, 0, 0));
+  for (int word = 0; word < 3; word++) put(LVE_KEY(word), key[word]);
+  check(run(LVE_OP_KEY_LOAD, 0) == LVE_RES_BAD_ARGUMENT, "key load with KEY3 unwritten",
+        LVE_RES_BAD_ARGUMENT, 0);
+  lve_model_key_row(0, 6, &flips0, &flips1, &valid, &poisoned);
+  check(!valid, "refused load writes nothing", 0, (uint64_t)valid);
+  put(LVE_KEY(3), key[3]);
+  check(run(LVE_OP_KEY_LOAD, 0) == LVE_RES_BAD_ARGUMENT, "key registers cleared by the refused load",
+        LVE_RES_BAD_ARGUMENT, 0);
+  put_key(key);
+  check(run(LVE_OP_KEY_LOAD, 0) == LVE_RES_OK, "key load with all four written", 0, 1);
+  lve_model_key_row(0, 6, &flips0, &flips1, &valid, &poisoned);
+  check(valid, "key load writes the slot", 1, (uint64_t)valid);
+  check(run(LVE_OP_KEY_LOAD, 0) == LVE_RES_BAD_ARGUMENT, "key registers cleared by the load",
+        LVE_RES_BAD_ARGUMENT, 0);
+  put_key(key);
+  check(run(LVE_OP_KEY_LOAD, 5) == LVE_RES_BAD_ARGUMENT, "key load of an absent port",
+        LVE_RES_BAD_ARGUMENT, 0);
+  check(run(LVE_OP_KEY_LOAD, 0) == LVE_RES_BAD_ARGUMENT, "cleared by a bad port too",
+        LVE_RES_BAD_ARGUMENT, 0);
+
+  /* the same rule for the session-key load */
+  put(MC_TARGET, target_word(1, 9, 0, 0));
+  put(LVE_KEY(0), key[0]);
+  put(LVE_KEY(2), key[2]);
+  put(LVE_KEY(3), key[3]);
+  check(run(OP_SK_LOAD, 0) == LVE_RES_BAD_ARGUMENT, "session load with KEY1 unwritten",
+        LVE_RES_BAD_ARGUMENT, 0);
+  check(get(MC_RESULT) == (0x100u | LVE_RES_BAD_ARGUMENT), "MC_RESULT bad argument",
+        0x100u | LVE_RES_BAD_ARGUMENT, get(MC_RESULT));
+  lve_model_sk_row(128 + 9, &flips0, &flips1, &valid, &poisoned);
+  check(!valid, "refused session load writes nothing", 0, (uint64_t)valid);
+  put(LVE_KEY(1), key[1]);
+  check(run(OP_SK_LOAD, 0) == LVE_RES_BAD_ARGUMENT, "cleared by the refused session load",
+        LVE_RES_BAD_ARGUMENT, 0);
+  check(session_load(1, 9, key) == LVE_RES_OK, "session load", 0, 1);
+  check(get(MC_RESULT) == 0x100u, "MC_RESULT ok", 0x100u, get(MC_RESULT));
+  lve_model_sk_row(128 + 9, &flips0, &flips1, &valid, &poisoned);
+  check(valid && !poisoned, "session row valid", 1, (uint64_t)valid);
+  check(run(OP_SK_LOAD, 0) == LVE_RES_BAD_ARGUMENT, "cleared by the session load",
+        LVE_RES_BAD_ARGUMENT, 0);
+
+  /* target refusals */
+  put(MC_TARGET, target_word(2, 1, 0, 0));
+  put_key(key);
+  check(run(OP_SK_LOAD, 0) == LVE_RES_BAD_ARGUMENT, "session load of an absent port",
+        LVE_RES_BAD_ARGUMENT, 0);
+  put(MC_TARGET, target_word(0, 1, 1, 0));
+  put_key(key);
+  check(run(OP_SK_LOAD, 0) == LVE_RES_BAD_ARGUMENT, "session load of the broadcast context",
+        LVE_RES_BAD_ARGUMENT, 0);
+  check(run(OP_DERIVE, 0) == LVE_RES_BAD_ARGUMENT, "derive of the broadcast context",
+        LVE_RES_BAD_ARGUMENT, 0);
+
+  /* the legacy command call keeps taking its key */
+  int read_word;
+  check(lve_model_command(LVE_OP_KEY_LOAD, 0, 0, entry_word(4, 0, 0, 0), key, 0, &read_word) ==
+            LVE_RES_OK,
+        "key load through lve_model_command", 0, 1);
+  check(lve_model_command(LVE_OP_KEY_LOAD, 0, 0, entry_word(4, 0, 0, 1), NULL, 0, &read_word) ==
+            LVE_RES_BAD_ARGUMENT,
+        "key load of unwritten registers", LVE_RES_BAD_ARGUMENT, 0);
+}
+
+static void message_cases(void) {
+  const uint32_t session[4] = {0x0f1e2d3c, 0x4b5a6978, 0x8796a5b4, 0xc3d2e1f0};
+  static uint8_t message[2048];
+  uint32_t want[2], value;
+
+  lve_model_select(0);
+  lve_model_set_role(0);
+  lve_model_init(2);
+  lve_model_set_ready(1);
+  for (int index = 0; index < 2048; index++) message[index] = (uint8_t)(index * 91 + 5);
+
+  check(session_load(1, 5, session) == LVE_RES_OK, "session load port 1 ONU 5", 0, 1);
+
+  /* generate, 8 bytes, US */
+  put_message(message, 48);
+  put(MC_TARGET, target_word(1, 5, 0, 0));
+  put(MC_MSG, msg_word(48, 1, 1));
+  check(run(OP_MIC_GEN, 0) == LVE_RES_OK, "MIC generate", 0, 1);
+  hand_mic(session, 1, 48, message, want);
+  check(get(MIC(0)) == want[0] && get(MIC(1)) == want[1], "MIC0 and MIC1", want[0], get(MIC(0)));
+  check(get(MC_RESULT) == 0x100u, "MC_RESULT after generate", 0x100u, get(MC_RESULT));
+  check(get(BUFFER(0)) == bytes_word(message), "buffer byte order", bytes_word(message),
+        get(BUFFER(0)));
+
+  /* check it back, then a wrong MIC */
+  check(run(OP_MIC_CHECK, 0) == LVE_RES_OK, "MIC check match", 0, 1);
+  check(get(MIC_FAILS) == 0 && !lve_model_mic_irq(), "no failure counted", 0, get(MIC_FAILS));
+  put(MIC(1), want[1] ^ 1u);
+  check(run(OP_MIC_CHECK, 0) == RES_MISMATCH, "MIC check mismatch in MIC1", RES_MISMATCH, 0);
+  check(get(MIC_FAILS) == 1 && lve_model_mic_irq(), "mismatch counted", 1, get(MIC_FAILS));
+  check(get(MIC(1)) == (want[1] ^ 1u), "check leaves MIC1", want[1] ^ 1u, get(MIC(1)));
+  check(get(MC_RESULT) == (0x100u | RES_MISMATCH), "MC_RESULT mismatch", 0x100u | RES_MISMATCH,
+        get(MC_RESULT));
+  put(LVE_IRQ_STATUS, 1u << 16);
+  check(!lve_model_mic_irq(), "IRQ 16 cleared", 0, 1);
+
+  /* 4-byte MIC: MIC1 zero after generate, not compared on check */
+  put(MC_MSG, msg_word(48, 1, 0));
+  check(run(OP_MIC_GEN, 0) == LVE_RES_OK, "4-byte MIC", 0, 1);
+  check(get(MIC(0)) == want[0] && get(MIC(1)) == 0, "4-byte MIC is the first four bytes", want[0],
+        get(MIC(0)));
+  put(MIC(1), 0x5A5A5A5Au);
+  check(run(OP_MIC_CHECK, 0) == LVE_RES_OK, "4-byte check ignores MIC1", 0, 1);
+  put(MIC(0), want[0] ^ 0x80000000u);
+  check(run(OP_MIC_CHECK, 0) == RES_MISMATCH, "4-byte check mismatch", RES_MISMATCH, 0);
+  check(get(MIC_FAILS) == 2, "second failure", 2, get(MIC_FAILS));
+
+  /* lengths 0 and 2,048, DS, and CMD[10:8] ignored */
+  put_message(message, 2048);
+  put(MC_MSG, msg_word(2048, 0, 1));
+  check(run(OP_MIC_GEN, 7) == LVE_RES_OK, "2,048 bytes, CMD port bits ignored", 0, 1);
+  hand_mic(session, 0, 2048, message, want);
+  check(get(MIC(0)) == want[0] && get(MIC(1)) == want[1], "MIC of 2,048 bytes", want[0],
+        get(MIC(0)));
+  put(MC_MSG, msg_word(0, 0, 1));
+  check(run(OP_MIC_GEN, 0) == LVE_RES_OK, "empty message", 0, 1);
+  hand_mic(session, 0, 0, message, want);
+  check(get(MIC(0)) == want[0] && get(MIC(1)) == want[1], "MIC of the header block alone", want[0],
+        get(MIC(0)));
+
+  /* refusals */
+  put(MC_MSG, msg_word(2049, 0, 1));
+  check(run(OP_MIC_GEN, 0) == LVE_RES_BAD_ARGUMENT, "length above 2,048", LVE_RES_BAD_ARGUMENT, 0);
+  check(run(OP_MIC_CHECK, 0) == LVE_RES_BAD_ARGUMENT, "check length above 2,048",
+        LVE_RES_BAD_ARGUMENT, 0);
+  check(get(MIC(0)) == want[0], "refused generate leaves MIC0", want[0], get(MIC(0)));
+  put(MC_MSG, msg_word(16, 0, 1));
+  put(MC_TARGET, target_word(1, 6, 0, 0));
+  check(run(OP_MIC_GEN, 0) == RES_NO_SESSION, "no session key", RES_NO_SESSION, 0);
+  check(run(OP_DERIVE, 0) == RES_NO_SESSION, "derive without a session key", RES_NO_SESSION, 0);
+  put(MC_TARGET, target_word(2, 5, 0, 0));
+  check(run(OP_MIC_CHECK, 0) == LVE_RES_BAD_ARGUMENT, "MIC of an absent port",
+        LVE_RES_BAD_ARGUMENT, 0);
+  put(MC_TARGET, target_word(0, 5, 1, 0));
+  check(run(OP_MIC_GEN, 0) == LVE_RES_BAD_ARGUMENT, "MIC of the broadcast context",
+        LVE_RES_BAD_ARGUMENT, 0);
+  put(MC_TARGET, target_word(0, 5, 0, 0));
+  check(run(OP_MIC_GEN, 0) == RES_NO_SESSION, "other port has no session", RES_NO_SESSION, 0);
+
+  /* zeroize clears the session rows of its port only */
+  check(session_load(0, 5, session) == LVE_RES_OK, "session load port 0", 0, 1);
+  check(run(LVE_OP_ZEROIZE, 1) == LVE_RES_OK, "zeroize port 1", 0, 1);
+  put(MC_TARGET, target_word(1, 5, 0, 0));
+  check(run(OP_MIC_GEN, 0) == RES_NO_SESSION, "zeroize cleared the session", RES_NO_SESSION, 0);
+  put(MC_TARGET, target_word(0, 5, 0, 0));
+  check(run(OP_MIC_GEN, 0) == LVE_RES_OK, "other port keeps its session", 0, 1);
+
+  /* a zeroize while a MIC runs aborts it */
+  uint32_t mic0 = get(MIC(0)), mic1 = get(MIC(1));
+  put(MC_MSG, msg_word(1000, 1, 1));
+  put(MIC(0), mic0 ^ 1u);
+  mic0 ^= 1u;
+  put(LVE_IRQ_STATUS, 1u << 16);
+  check(run(OP_MIC_CHECK, 0) == RES_MISMATCH, "check to be aborted", RES_MISMATCH, 0);
+  lve_model_set_busy(1);
+  check(lve_model_access(0, BUFFER(1), 0, SECURE, &value) == 1, "buffer read during a MIC", 1, 0);
+  check(put(BUFFER(1), 0) == 1, "buffer write during a MIC", 1, 0);
+  check(put(MIC(0), 0) == 1 && put(MIC(1), 0) == 1, "MIC writes during a MIC", 1, 0);
+  check(get(MIC(0)) == mic0, "MIC0 readable during a MIC", mic0, get(MIC(0)));
+  check(put(MC_MSG, msg_word(4, 0, 0)) == 0, "MC_MSG write during a MIC", 0, 1);
+  check(put(LVE_CMD, LVE_OP_INSERT) == 1, "CMD write while busy", 1, 0);
+  check(lve_model_access(1, LVE_CMD, LVE_OP_ZEROIZE, NON_SECURE, &value) == 1,
+        "non-secure zeroize during a MIC", 1, 0);
+  check(put(LVE_CMD, LVE_OP_ZEROIZE | (1u << 8)) == 0, "zeroize during a MIC accepted", 0, 1);
+  check(get(MC_RESULT) == (0x100u | RES_ABORTED), "MC_RESULT aborted", 0x100u | RES_ABORTED,
+        get(MC_RESULT));
+  check(get(MIC_FAILS) == 2 && !lve_model_mic_irq(), "abort undoes the mismatch", 2,
+        get(MIC_FAILS));
+  check(get(MIC(0)) == mic0 && get(MIC(1)) == mic1, "abort leaves MIC0 and MIC1", mic0,
+        get(MIC(0)));
+  check((get(LVE_CMD_STATUS) >> 8) == LVE_RES_OK, "CMD_STATUS shows the zeroize", 0,
+        get(LVE_CMD_STATUS) >> 8);
+  check(put(LVE_CMD, LVE_OP_ZEROIZE) == 1, "zeroize while a zeroize runs", 1, 0);
+  lve_model_set_busy(0);
+  check(put(BUFFER(1), 0x01020304u) == 0 && get(BUFFER(1)) == 0x01020304u, "buffer after the abort",
+        0x01020304u, get(BUFFER(1)));
+
+  /* abort through the call, after a generate */
+  put(MC_MSG, msg_word(64, 0, 1));
+  check(run(OP_MIC_GEN, 0) == LVE_RES_OK, "generate to be aborted", 0, 1);
+  lve_model_mic_abort();
+  check(get(MIC(0)) == mic0 && get(MIC(1)) == mic1, "aborted generate leaves MIC0 and MIC1", mic0,
+        get(MIC(0)));
+  check(get(MC_RESULT) == (0x100u | RES_ABORTED), "MC_RESULT aborted by the call",
+        0x100u | RES_ABORTED, get(MC_RESULT));
+
+  /* a session load while busy: a zeroize is refused */
+  check(session_load(0, 7, session) == LVE_RES_OK, "session load", 0, 1);
+  lve_model_set_busy(1);
+  check(put(LVE_CMD, LVE_OP_ZEROIZE) == 1, "zeroize during another command", 1, 0);
+  check(put(BUFFER(2), 0) == 0, "buffer open outside a message command", 0, 1);
+  lve_model_set_busy(0);
+
+  /* reset clears the valid bits */
+  lve_model_reset();
+  lve_model_set_ready(1);
+  check(get(MC_TARGET) == 0 && get(BUFFER(1)) == 0, "registers and buffer out of reset", 0,
+        get(BUFFER(1)));
+  put(MC_TARGET, target_word(0, 7, 0, 0));
+  check(run(OP_MIC_GEN, 0) == RES_NO_SESSION, "reset clears the session rows", RES_NO_SESSION, 0);
+}
+
+static void derive_cases(void) {
+  const uint32_t session[4] = {0xa1a2a3a4, 0xb1b2b3b4, 0xc1c2c3c4, 0xd1d2d3d4};
+  const uint32_t context[4] = {0x00c0ffee, 0x01234567, 0x89abcdef, 0x76543210};
+  const uint32_t other[4] = {0x11111111, 0x22222222, 0x33333333, 0x44444444};
+  uint32_t derived[4], bits[4];
+  int flips0, flips1, valid, poisoned, read_word;
+  uint64_t out;
+
+  lve_model_select(0);
+  lve_model_set_role(0);
+  lve_model_init(2);
+  lve_model_set_ready(1);
+
+  lve_model_command(LVE_OP_INSERT, 1, 0x205, entry_word(5, 0, 1, 0), NULL, 0, &read_word);
+  check(session_load(1, 5, session) == LVE_RES_OK, "session load", 0, 1);
+  for (int word = 0; word < 4; word++) put(MC_CTX(word), context[word]);
+
+  /* KEY0 to KEY3 stay written through a derive */
+  put_key(other);
+  put(MC_TARGET, target_word(1, 5, 0, 0));
+  check(run(OP_DERIVE, 0) == LVE_RES_OK, "derive into slot A", 0, 1);
+  check(get(MC_RESULT) == 0x100u, "MC_RESULT derive", 0x100u, get(MC_RESULT));
+  lve_model_key_row(1, 10, &flips0, &flips1, &valid, &poisoned);
+  check(valid && !poisoned, "derived slot valid", 1, (uint64_t)valid);
+  put(LVE_CMD_ENTRY, (uint32_t)entry_word(6, 0, 0, 0));
+  check(run(LVE_OP_KEY_LOAD, 1) == LVE_RES_OK, "key registers kept through the derive", 0, 1);
+
+  /* traffic under the derived key */
+  hand_derive(session, context, derived);
+  for (int word = 0; word < 4; word++) bits[word] = derived[3 - word];
+  mark(1, 0, 20);
+  mark(1, 0, 21);
+  int flags = fragment8(1, 0, 0x205, 0, 21, 0x0123456789abcdefull, &out);
+  uint64_t want = expected_lanes(bits, 21, 0, 0x0123456789abcdefull);
+  check(flags_class(flags) == LVE_CLASS_NONE && (flags & LVE_BEAT_CRYPT), "fragment encrypted",
+        0, flags_class(flags));
+  check(out == want, "fragment under the derived key", want, out);
+
+  /* the key load's refusals */
+  check(run(OP_DERIVE, 0) == LVE_RES_IN_USE, "derive into the active slot", LVE_RES_IN_USE, 0);
+  put(MC_TARGET, target_word(1, 5, 0, 1));
+  check(run(OP_DERIVE, 0) == LVE_RES_OK, "derive into slot B", 0, 1);
+  check(lve_model_command(LVE_OP_ANNOUNCE, 1, 0, entry_word(5, 0, 0, 1), NULL, 40, &read_word) ==
+            LVE_RES_OK,
+        "announce slot B", 0, 1);
+  check(run(OP_DERIVE, 0) == LVE_RES_PENDING, "derive into the pending slot", LVE_RES_PENDING, 0);
+
+  /* a derive uses an armed key store injection, a refused one leaves it armed */
+  put(LVE_ECC_INJECT, 0x81010000u | 4u);
+  check(run(OP_DERIVE, 0) == LVE_RES_PENDING, "refused derive", LVE_RES_PENDING, 0);
+  check((get(LVE_ECC_INJECT) >> 31) == 1, "refused derive leaves the injection armed", 1, 0);
+  put(MC_TARGET, target_word(1, 7, 0, 0));
+  check(session_load(1, 7, session) == LVE_RES_OK, "session load ONU 7", 0, 1);
+  lve_model_sk_row(128 + 7, &flips0, &flips1, &valid, &poisoned);
+  check(flips0 == 0 && flips1 == 0, "key store injection leaves the session row", 0,
+        (uint64_t)flips0);
+  put(MC_TARGET, target_word(1, 7, 0, 1));
+  check(run(OP_DERIVE, 0) == LVE_RES_OK, "derive ONU 7 slot B", 0, 1);
+  lve_model_key_row(1, 15, &flips0, &flips1, &valid, &poisoned);
+  check(valid && flips0 == 1 && flips1 == 0, "derive used the injection", 1, (uint64_t)flips0);
+  check((get(LVE_ECC_INJECT) >> 31) == 0, "derive disarmed it", 0, 1);
+
+  /* session-key store injection arms the session load only */
+  put(LVE_ECC_INJECT, 0x91010000u | (5u << 8) | 3u | (1u << 17));
+  put(LVE_CMD_ENTRY, (uint32_t)entry_word(8, 0, 0, 0));
+  put_key(other);
+  check(run(LVE_OP_KEY_LOAD, 1) == LVE_RES_OK, "key load with a session injection armed", 0, 1);
+  lve_model_key_row(1, 16, &flips0, &flips1, &valid, &poisoned);
+  check(flips0 == 0 && flips1 == 0, "key load not flipped", 0, (uint64_t)flips1);
+  check(session_load(1, 8, session) == LVE_RES_OK, "session load flipped", 0, 1);
+  lve_model_sk_row(128 + 8, &flips0, &flips1, &valid, &poisoned);
+  check(flips0 == 0 && flips1 == 2, "session row has both flips", 2, (uint64_t)flips1);
+  check((get(LVE_ECC_INJECT) >> 31) == 0, "session load disarmed it", 0, 1);
+  put(LVE_ECC_INJECT, 0x91010000u | 3u);
+  check(run(LVE_OP_ZEROIZE, 1) == LVE_RES_OK, "zeroize", 0, 1);
+  check((get(LVE_ECC_INJECT) >> 31) == 0, "zeroize disarms the session injection", 0, 1);
+  put(LVE_ECC_INJECT, 0x97010000u);
+  check((get(LVE_ECC_INJECT) >> 31) == 0, "absent port arms nothing", 0, 1);
+}
+
+static void session_ecc_cases(void) {
+  const uint32_t session[4] = {0x01020304, 0x05060708, 0x090a0b0c, 0x0d0e0f10};
+  int flips0, flips1, valid, poisoned, may, must, outcome;
+  uint32_t mic[2];
+  static uint8_t message[16];
+
+  lve_model_select(0);
+  lve_model_set_role(0);
+  lve_model_init(2);
+  lve_model_set_ready(1);
+  check(lve_model_sk_last_ok(0), "SK_LAST zero with no event", 1, 0);
+
+  /* one flip: the first read corrects, counts and repairs */
+  check(session_load(0, 2, session) == LVE_RES_OK, "session load row 2", 0, 1);
+  lve_model_sk_flip(2, 6);
+  outcome = lve_model_sk_row(2, &flips0, &flips1, &valid, &poisoned);
+  check(outcome == 1 && flips0 == 1, "one flip corrected", 1, (uint64_t)outcome);
+  check(counts_are(0, 1, 0, 0), "count not yet certain", 1, 0);
+  must = lve_model_ecc_irq(&may);
+  check(must == 0 && (may & (1 << 14)), "IRQ 14 may", 1 << 14, (uint64_t)may);
+  put(MC_TARGET, target_word(0, 2, 0, 0));
+  put(MC_MSG, msg_word(16, 0, 1));
+  put_message(message, 16);
+  check(run(OP_MIC_GEN, 0) == LVE_RES_OK, "MIC over a corrected row", 0, 1);
+  hand_mic(session, 0, 16, message, mic);
+  check(get(MIC(0)) == mic[0], "corrected session key used", mic[0], get(MIC(0)));
+  check(counts_are(1, 1, 0, 0), "corrected once", 1, 0);
+  outcome = lve_model_sk_row(2, &flips0, &flips1, &valid, &poisoned);
+  check(outcome == 0, "written back", 0, (uint64_t)outcome);
+  must = lve_model_ecc_irq(&may);
+  check(must & (1 << 14), "IRQ 14 must", 1 << 14, (uint64_t)must);
+  check(lve_model_sk_last_ok(sk_last(2, 1, 0, 0)), "SK_LAST command half 0", 1, 0);
+  check(lve_model_sk_last_ok(sk_last(2, 1, 0, 1)), "SK_LAST scrub half 0", 1, 0);
+  check(!lve_model_sk_last_ok(sk_last(2, 2, 0, 0)), "SK_LAST wrong half", 0, 1);
+  check(!lve_model_sk_last_ok(sk_last(3, 1, 0, 0)), "SK_LAST wrong row", 0, 1);
+  check(!lve_model_sk_last_ok(sk_last(2, 1, 1, 0)), "SK_LAST wrong kind", 0, 1);
+  check(!lve_model_sk_last_ok(0), "SK_LAST empty after an event", 0, 1);
+  check(run(OP_MIC_GEN, 0) == LVE_RES_OK && counts_are(1, 1, 0, 0), "clean read counts nothing", 1,
+        0);
+
+  /* one flip in each half, counted once, by the scrub */
+  check(session_load(0, 3, session) == LVE_RES_OK, "session load row 3", 0, 1);
+  lve_model_sk_flip(3, 0);
+  lve_model_sk_flip(3, 143);
+  check(lve_model_sk_row(3, &flips0, &flips1, &valid, &poisoned) == 1 && flips0 == 1 && flips1 == 1,
+        "a flip in each half corrected", 1, 0);
+  put(LVE_IRQ_STATUS, 1u << 14);
+  lve_model_sk_settle();
+  check(counts_are(2, 2, 0, 0), "scrub counts the row once", 2, 0);
+  must = lve_model_ecc_irq(&may);
+  check(!(must & (1 << 14)), "IRQ 14 not required for an error older than the clear", 0,
+        (uint64_t)must);
+  check(lve_model_sk_row(3, &flips0, &flips1, &valid, &poisoned) == 0, "scrub repaired", 0, 1);
+  check(lve_model_sk_last_ok(sk_last(3, 3, 0, 1)), "SK_LAST both halves", 1, 0);
+
+  /* two flips in one half: poisoned by the first read, counted once */
+  check(session_load(0, 4, session) == LVE_RES_OK, "session load row 4", 0, 1);
+  lve_model_sk_flip(4, 10);
+  lve_model_sk_flip(4, 12);
+  check(lve_model_sk_row(4, &flips0, &flips1, &valid, &poisoned) == 2, "double flip uncorrectable",
+        2, 0);
+  check(counts_are(2, 2, 0, 1), "poisoning not yet certain", 1, 0);
+  put(MC_TARGET, target_word(0, 4, 0, 0));
+  check(run(OP_MIC_CHECK, 0) == RES_SK_UNCORR, "MIC on an uncorrectable row", RES_SK_UNCORR, 0);
+  check(counts_are(2, 2, 1, 1), "poisoning counted", 1, 0);
+  lve_model_sk_row(4, &flips0, &flips1, &valid, &poisoned);
+  check(valid && poisoned, "row poisoned", 1, (uint64_t)poisoned);
+  must = lve_model_ecc_irq(&may);
+  check(must & (1 << 15), "IRQ 15 must", 1 << 15, (uint64_t)must);
+  check(run(OP_DERIVE, 0) == RES_SK_UNCORR, "derive on a poisoned row", RES_SK_UNCORR, 0);
+  check(counts_are(2, 2, 1, 1), "poisoned row not counted again", 1, 0);
+  check(lve_model_sk_last_ok(sk_last(4, 1, 1, 0)), "SK_LAST poisoning by command", 1, 0);
+  check(lve_model_sk_last_ok(sk_last(4, 1, 1, 1)), "SK_LAST poisoning by scrub", 1, 0);
+  check(session_load(0, 4, session) == LVE_RES_OK, "session load repairs", 0, 1);
+  check(run(OP_MIC_GEN, 0) == LVE_RES_OK, "row usable after the load", 0, 1);
+
+  /* found by the scrub: the same result, one count */
+  check(session_load(0, 5, session) == LVE_RES_OK, "session load row 5", 0, 1);
+  lve_model_sk_flip(5, 1);
+  lve_model_sk_flip(5, 3);
+  lve_model_sk_settle();
+  check(counts_are(2, 2, 2, 2), "scrub poisoned", 2, 0);
+  put(MC_TARGET, target_word(0, 5, 0, 0));
+  check(run(OP_MIC_GEN, 0) == RES_SK_UNCORR && counts_are(2, 2, 2, 2),
+        "command after the scrub's poisoning", RES_SK_UNCORR, 0);
+
+  /* rewrites before a read leave the count open */
+  check(session_load(0, 6, session) == LVE_RES_OK, "session load row 6", 0, 1);
+  lve_model_sk_flip(6, 20);
+  lve_model_sk_flip(6, 22);
+  check(session_load(0, 6, session) == LVE_RES_OK, "reload the doomed row", 0, 1);
+  check(counts_are(2, 2, 2, 3), "poisoning before the reload is free", 3, 0);
+  lve_model_sk_flip(6, 7);
+  check(run(LVE_OP_ZEROIZE, 0) == LVE_RES_OK, "zeroize", 0, 1);
+  check(counts_are(2, 3, 2, 3), "correction before the zeroize is free", 3, 0);
+  lve_model_sk_row(6, &flips0, &flips1, &valid, &poisoned);
+  check(!valid && !poisoned && flips1 == 0, "zeroize overwrote the row", 0, (uint64_t)valid);
+  lve_model_sk_row(4, &flips0, &flips1, &valid, &poisoned);
+  check(!valid, "zeroize cleared every row of the port", 0, (uint64_t)valid);
+
+  /* abort restores the row's open count */
+  check(session_load(1, 2, session) == LVE_RES_OK, "session load port 1", 0, 1);
+  lve_model_sk_flip(128 + 2, 9);
+  put(MC_TARGET, target_word(1, 2, 0, 0));
+  check(run(OP_MIC_GEN, 0) == LVE_RES_OK && counts_are(3, 4, 2, 3), "read counted", 3, 0);
+  lve_model_set_busy(1);
+  check(put(LVE_CMD, LVE_OP_ZEROIZE) == 0, "zeroize of port 0 during the MIC", 0, 1);
+  lve_model_set_busy(0);
+  check(counts_are(2, 4, 2, 3), "aborted read may not have counted", 2, 0);
+  lve_model_sk_settle();
+  check(counts_are(3, 4, 2, 3), "scrub counts it then", 3, 0);
+
+  /* flips in one cycle make one error state, flips at two times may make two */
+  check(session_load(1, 3, session) == LVE_RES_OK, "session load port 1 ONU 3", 0, 1);
+  lve_model_sk_flip(128 + 3, 30);
+  lve_model_sk_flip(128 + 3, 30);
+  check(lve_model_sk_row(128 + 3, &flips0, &flips1, &valid, &poisoned) == 0 &&
+            counts_are(3, 4, 2, 3),
+        "a bit flipped back in the same cycle", 0, 1);
+  lve_model_sk_flip(128 + 3, 30);
+  lve_model_sk_flip(128 + 3, 32);
+  lve_model_sk_flip(128 + 3, 32);
+  check(lve_model_sk_row(128 + 3, &flips0, &flips1, &valid, &poisoned) == 1 &&
+            counts_are(3, 5, 2, 3),
+        "a double flip undone in the same cycle", 1, 0);
+  put(MC_TARGET, target_word(1, 3, 0, 0));
+  lve_model_sk_flip(128 + 3, 31);
+  check(counts_are(3, 6, 2, 3), "a later flip may meet a repaired row", 6, 0);
+  check(run(OP_MIC_GEN, 0) == LVE_RES_OK && counts_are(4, 6, 2, 3), "one flip per half read", 4, 0);
+
+  /* flips on rows that are not valid count nothing */
+  lve_model_sk_flip(100, 0);
+  lve_model_sk_flip(100, 2);
+  lve_model_sk_settle();
+  check(counts_are(4, 6, 2, 3), "invalid row not counted", 4, 0);
+  check(lve_model_sk_row(256, &flips0, &flips1, &valid, &poisoned) == -1, "row past the build", 0,
+        1);
+}
+
+static void build_cases(void) {
+  const uint32_t session[4] = {1, 2, 3, 4};
+  int flips0, flips1, valid, poisoned;
+
+  lve_model_set_role(0);
+  lve_model_init(8);
+  check(lve_model_sk_rows() == 1024, "rows default", 1024, (uint64_t)lve_model_sk_rows());
+  lve_model_init(2);
+  check(lve_model_sk_rows() == 256, "rows layout", 256, (uint64_t)lve_model_sk_rows());
+  lve_model_init(1);
+  check(lve_model_sk_rows() == 128, "rows smoke", 128, (uint64_t)lve_model_sk_rows());
+  lve_model_init(4);
+  check(lve_model_sk_rows() == 512, "rows 25G", 512, (uint64_t)lve_model_sk_rows());
+
+  lve_model_init(8);
+  lve_model_set_ready(1);
+  check(session_load(7, 127, session) == LVE_RES_OK, "last row of the default build", 0, 1);
+  lve_model_sk_row(7 * 128 + 127, &flips0, &flips1, &valid, &poisoned);
+  check(valid, "row 1023", 1, (uint64_t)valid);
+
+  lve_model_set_role(1);
+  lve_model_init(1);
+  lve_model_set_ready(1);
+  check(lve_model_sk_rows() == 1, "rows ONU", 1, (uint64_t)lve_model_sk_rows());
+  check(session_load(0, 1, session) == LVE_RES_BAD_ARGUMENT, "ONU build names ONU 0 only",
+        LVE_RES_BAD_ARGUMENT, 0);
+  check(session_load(0, 0, session) == LVE_RES_OK, "ONU build session load", 0, 1);
+  put(MC_MSG, msg_word(0, 1, 1));
+  check(run(OP_MIC_GEN, 0) == LVE_RES_OK, "ONU build MIC", 0, 1);
+  lve_model_set_role(0);
+}
+
+static void management_cases(const char *fixture) {
+  fixture_cases(fixture);
+  crypto_function_cases();
+  access_rule_cases();
+  key_register_cases();
+  message_cases();
+  derive_cases();
+  session_ecc_cases();
+  build_cases();
+}
+
+int main(int argc, char **argv) {
   /* FIPS-197 appendix C.1 */
   const uint32_t kat_key[4] = {0x0c0d0e0f, 0x08090a0b, 0x04050607, 0x00010203};
   const uint32_t kat_plain[4] = {0xccddeeff, 0x8899aabb, 0x44556677, 0x00112233};
@@ -1402,7 +2234,7 @@ int main(void) {
   }
   check(lve_model_command(LVE_OP_READ, 0, 0x7777, 0, key_a, 0, &read_word) == LVE_RES_MISSING,
         "read missing", LVE_RES_MISSING, 0);
-  check(lve_model_command(9, 0, 0, 0, key_a, 0, &read_word) == LVE_RES_BAD_ARGUMENT,
+  check(lve_model_command(12, 0, 0, 0, key_a, 0, &read_word) == LVE_RES_BAD_ARGUMENT,
         "unknown opcode", LVE_RES_BAD_ARGUMENT, 0);
   check(lve_model_command(LVE_OP_READ, 1, first, 0, key_a, 0, &read_word) == LVE_RES_BAD_ARGUMENT,
         "port above CONFIG.ports", LVE_RES_BAD_ARGUMENT, 0);
@@ -1553,6 +2385,7 @@ int main(void) {
   cleared_mark_cases();
   field_map_cases();
   register_cases();
+  management_cases(argc > 1 ? argv[1] : NULL);
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0 || passed == 0;

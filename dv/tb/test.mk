@@ -73,9 +73,11 @@ $(TB_BUILD)/lve_model_check: $(TB_MODEL_SRCS) dv/model/lve_model_check.c $(TB_MO
 	@mkdir -p $(@D)
 	$(CC) $(TB_MODEL_CFLAGS) -o $@ $(TB_MODEL_SRCS) dv/model/lve_model_check.c -lcrypto
 
-test-model: $(TB_BUILD)/lve_model_check
+TB_MODEL_FIXTURE := dv/tests/fixtures/rfc4493_cmac.txt
+
+test-model: $(TB_BUILD)/lve_model_check $(TB_MODEL_FIXTURE)
 	@mkdir -p $(TB_BUILD)/results
-	@if $< > $(TB_BUILD)/model-check.log 2>&1 && grep -Eq '$(PASS_LINE)' $(TB_BUILD)/model-check.log; \
+	@if $< $(TB_MODEL_FIXTURE) > $(TB_BUILD)/model-check.log 2>&1 && grep -Eq '$(PASS_LINE)' $(TB_BUILD)/model-check.log; \
 	  then echo pass > $(TB_BUILD)/results/model-check.result; \
 	  else echo fail > $(TB_BUILD)/results/model-check.result; fi
 	@echo "model check: $$(cat $(TB_BUILD)/results/model-check.result) ($(TB_BUILD)/model-check.log)"
