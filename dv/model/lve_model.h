@@ -78,11 +78,12 @@ void lve_model_mic_value(const uint32_t *session, int dir, int length, const uin
                                                              4-byte MIC is mic[0] */
 int lve_model_sk_rows(void);                              /* session rows of the build, ports x ONUs */
 void lve_model_sk_flip(int row, int bit);                 /* backdoor flip of stored bit 0..143 of row
-                                                             port * ONUs + ONU; place all flips of a row at
-                                                             once or settle in between */
+                                                             port * ONUs + ONU; flips of one row with no
+                                                             other model call between them are one cycle */
 int  lve_model_sk_row(int row, int *flips0, int *flips1, int *valid, int *poisoned);
                                                           /* outcome a read would have now: 0 clean,
-                                                             1 corrected, 2 uncorrectable, -1 no such row */
+                                                             1 corrected, 2 uncorrectable, -1 no such row;
+                                                             a poisoned row keeps its valid bit */
 void lve_model_sk_settle(void);                           /* SK_PASSES moved on by two: repairs and
                                                              poisonings done */
 void lve_model_sk_counts(uint32_t *corrected_min, uint32_t *corrected_max,
