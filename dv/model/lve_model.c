@@ -1699,7 +1699,9 @@ static void sk_event(int index, int uncorrectable, int source) {
   irq_may |= uncorrectable ? LVE_IRQ_ECC_POISONED : LVE_IRQ_ECC_CORRECTED;
 }
 
-/* After a write or a flip: the scrub may find the row's error at any later time. */
+/* After a write or a flip: the scrub may find the row's error at any later time. Its event is
+   recorded when the error state ends, or read from the row while it lasts, so that a state that
+   lasted no cycle is never a possible SK_LAST. */
 static void sk_enter(int index) {
   sk_row_t *row = &mc->rows[index];
   int outcome = sk_outcome(row);
@@ -1710,12 +1712,12 @@ static void sk_enter(int index) {
   } else if (outcome == ECC_CORRECTED) {
     row->pending = 1;
     row->epoch[0] = irq_epoch[0];
-    sk_event(index, 0, SK_SRC_SCRUB);
+    irq_may |= LVE_IRQ_ECC_CORRECTED;
   } else if (outcome == ECC_UNCORRECTABLE) {
     row->pending = 0;
     row->doomed = 1;
     row->epoch[1] = irq_epoch[1];
-    sk_event(index, 1, SK_SRC_SCRUB);
+    irq_may |= LVE_IRQ_ECC_POISONED;
   }
 }
 
@@ -1724,6 +1726,7 @@ static void sk_leave(int index, int rewrite) {
   sk_row_t *row = &mc->rows[index];
 
   if (!sk_live(row)) return;
+  if (row->pending || row->doomed) sk_event(index, row->doomed, SK_SRC_SCRUB);
   if (row->pending) {
     mc->corrected_extra++;
     row->pending = 0;
@@ -1778,11 +1781,13 @@ static int sk_read(int index, uint8_t *key) {
   if (!row->valid) return RES_NO_SESSION;
   if (row->poisoned) return RES_SK_UNCORRECTABLE;
   if (row->doomed) {
+    sk_event(index, 1, SK_SRC_SCRUB);
     sk_event(index, 1, SK_SRC_COMMAND);
     sk_poison(index);
     return RES_SK_UNCORRECTABLE;
   }
   if (row->pending) {
+    sk_event(index, 0, SK_SRC_SCRUB);
     sk_event(index, 0, SK_SRC_COMMAND);
     sk_correct(index);
   }
@@ -1831,6 +1836,7 @@ void lve_model_sk_settle(void) {
   for (int index = 0; index < lve_model_sk_rows(); index++) {
     sk_row_t *row = &mc->rows[index];
     if (!sk_live(row)) continue;
+    if (row->pending || row->doomed) sk_event(index, row->doomed, SK_SRC_SCRUB);
     if (row->doomed) sk_poison(index);
     else if (row->pending) sk_correct(index);
   }
@@ -1862,7 +1868,12 @@ int lve_model_sk_last_ok(uint32_t value) {
   int uncorrectable = (value & SK_LAST_UNCORRECTABLE) != 0;
   int source = (int)((value >> SK_LAST_SOURCE_SHIFT) & 1u);
   if (index >= lve_model_sk_rows()) return 0;
-  return (mc->events[index][halves][uncorrectable] >> source) & 1;
+  if ((mc->events[index][halves][uncorrectable] >> source) & 1) return 1;
+
+  /* the scrub may find a lasting error state now */
+  const sk_row_t *row = &mc->rows[index];
+  return source == SK_SRC_SCRUB && sk_live(row) && (row->pending || row->doomed) &&
+         row->doomed == uncorrectable && sk_halves(row) == halves;
 }
 
 int lve_model_mic_irq(void) { return mc != NULL && mc->mic_irq; }

@@ -2018,6 +2018,8 @@ static void session_ecc_cases(void) {
   outcome = lve_model_sk_row(2, &flips0, &flips1, &valid, &poisoned);
   check(outcome == 1 && flips0 == 1, "one flip corrected", 1, (uint64_t)outcome);
   check(counts_are(0, 1, 0, 0), "count not yet certain", 1, 0);
+  check(lve_model_sk_last_ok(sk_last(2, 1, 0, 1)), "SK_LAST scrub may come first", 1, 0);
+  check(!lve_model_sk_last_ok(sk_last(2, 1, 0, 0)), "SK_LAST no command read yet", 0, 1);
   must = lve_model_ecc_irq(&may);
   check(must == 0 && (may & (1 << 14)), "IRQ 14 may", 1 << 14, (uint64_t)may);
   put(MC_TARGET, target_word(0, 2, 0, 0));
@@ -2125,6 +2127,9 @@ static void session_ecc_cases(void) {
   check(lve_model_sk_row(128 + 3, &flips0, &flips1, &valid, &poisoned) == 1 &&
             counts_are(3, 5, 2, 3),
         "a double flip undone in the same cycle", 1, 0);
+  check(!lve_model_sk_last_ok(sk_last(128 + 3, 1, 1, 1)), "SK_LAST of a state that lasted no cycle",
+        0, 1);
+  check(lve_model_sk_last_ok(sk_last(128 + 3, 1, 0, 1)), "SK_LAST of the lasting state", 1, 0);
   put(MC_TARGET, target_word(1, 3, 0, 0));
   lve_model_sk_flip(128 + 3, 31);
   check(counts_are(3, 6, 2, 3), "a later flip may meet a repaired row", 6, 0);
