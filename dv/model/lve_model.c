@@ -1907,6 +1907,18 @@ static int mc_command(int opcode) {
   int result;
   uint8_t session[16];
 
+  if (opcode == OP_MIC_GEN || opcode == OP_MIC_CHECK) {
+    mic_undo_t *undo = &mc->undo;
+    undo->row = target_bad() ? -1 : index;
+    if (undo->row >= 0) undo->saved = mc->rows[index];
+    undo->corrected = mc->corrected;
+    undo->uncorrectable = mc->uncorrectable;
+    undo->irq_must = irq_must;
+    memcpy(undo->mic, mc->mic, sizeof(undo->mic));
+    undo->mic_fails = mc->mic_fails;
+    undo->mic_irq = mc->mic_irq;
+  }
+
   if (target_bad()) {
     result = LVE_RES_BAD_ARGUMENT;
   } else if (opcode == OP_SK_LOAD) {
@@ -1931,16 +1943,6 @@ static int mc_command(int opcode) {
     result = LVE_RES_BAD_ARGUMENT;
   } else {
     uint32_t mic[2];
-    mic_undo_t *undo = &mc->undo;
-    undo->row = index;
-    undo->saved = mc->rows[index];
-    undo->corrected = mc->corrected;
-    undo->uncorrectable = mc->uncorrectable;
-    undo->irq_must = irq_must;
-    memcpy(undo->mic, mc->mic, sizeof(undo->mic));
-    undo->mic_fails = mc->mic_fails;
-    undo->mic_irq = mc->mic_irq;
-
     result = sk_read(index, session);
     if (result == LVE_RES_OK) {
       mic_bytes(session, MSG_DIR(mc->msg), length, mc->buffer, mic);

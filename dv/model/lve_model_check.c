@@ -1904,6 +1904,16 @@ static void message_cases(void) {
   check(get(MC_RESULT) == (0x100u | RES_ABORTED), "MC_RESULT aborted by the call",
         0x100u | RES_ABORTED, get(MC_RESULT));
 
+  /* an abort of a refused MIC command changes only MC_RESULT */
+  check(run(OP_MIC_GEN, 0) == LVE_RES_OK, "generate kept", 0, 1);
+  mic0 = get(MIC(0));
+  mic1 = get(MIC(1));
+  put(MC_MSG, msg_word(2049, 0, 1));
+  check(run(OP_MIC_GEN, 0) == LVE_RES_BAD_ARGUMENT, "refused generate", LVE_RES_BAD_ARGUMENT, 0);
+  lve_model_mic_abort();
+  check(get(MIC(0)) == mic0 && get(MIC(1)) == mic1 && get(MIC_FAILS) == 2,
+        "abort of a refused command keeps the earlier MIC", mic0, get(MIC(0)));
+
   /* a session load while busy: a zeroize is refused */
   check(session_load(0, 7, session) == LVE_RES_OK, "session load", 0, 1);
   lve_model_set_busy(1);
