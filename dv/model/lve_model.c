@@ -1721,7 +1721,9 @@ static void sk_enter(int index) {
   }
 }
 
-/* Before a rewrite or a flip: the scrub may already have counted the row's error. */
+/* Before a rewrite or a flip: the scrub may already have counted the row's error. Every command
+   on a doomed row ends with session key uncorrectable, whoever poisons it, so only the counts
+   are open and lve_model_ecc_ambiguous is left alone. */
 static void sk_leave(int index, int rewrite) {
   sk_row_t *row = &mc->rows[index];
 
@@ -1731,10 +1733,7 @@ static void sk_leave(int index, int rewrite) {
     mc->corrected_extra++;
     row->pending = 0;
   }
-  if (row->doomed && rewrite) {
-    mc->uncorrectable_lost++;
-    ambiguities++;
-  }
+  if (row->doomed && rewrite) mc->uncorrectable_lost++;
 }
 
 static void sk_write(int index, const uint8_t *key, const uint64_t *flips) {
@@ -1812,7 +1811,6 @@ void lve_model_sk_flip(int index, int bit) {
       row->doomed = 0;
     } else {
       /* the row stays doomed, but the engine may have poisoned it or may never do so */
-      ambiguities++;
       mc->uncorrectable_lost++;
     }
   }

@@ -2099,11 +2099,14 @@ static void session_ecc_cases(void) {
         "command after the scrub's poisoning", RES_SK_UNCORR, 0);
 
   /* rewrites before a read leave the count open */
+  int ambiguous = lve_model_ecc_ambiguous();
   check(session_load(0, 6, session) == LVE_RES_OK, "session load row 6", 0, 1);
   lve_model_sk_flip(6, 20);
   lve_model_sk_flip(6, 22);
   check(session_load(0, 6, session) == LVE_RES_OK, "reload the doomed row", 0, 1);
   check(counts_are(2, 2, 2, 3), "poisoning before the reload is free", 3, 0);
+  check(lve_model_ecc_ambiguous() == ambiguous, "session rows leave command results decided",
+        (uint64_t)ambiguous, (uint64_t)lve_model_ecc_ambiguous());
   lve_model_sk_flip(6, 7);
   check(run(LVE_OP_ZEROIZE, 0) == LVE_RES_OK, "zeroize", 0, 1);
   check(counts_are(2, 3, 2, 3), "correction before the zeroize is free", 3, 0);
