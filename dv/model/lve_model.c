@@ -1583,7 +1583,7 @@ static void bytes_register(const uint8_t *bytes, uint32_t *words) {
 
 int lve_model_cmac(const uint8_t *key, const uint8_t *msg, int len, uint8_t *mac) {
   static EVP_MAC *algorithm;
-  static const uint8_t empty[1];
+  static const uint8_t empty[1] = {0};
   char cipher[] = "AES-128-CBC";
   OSSL_PARAM params[2];
   EVP_MAC_CTX *context;
