@@ -20,3 +20,4 @@ include dv/unit/combine/test.mk
 include dv/unit/selftest/test.mk
 include dv/unit/err_stats/test.mk
 include dv/unit/ecc/test.mk
+include dv/unit/mc/test.mk

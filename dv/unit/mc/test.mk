@@ -1,0 +1,55 @@
+BUILD ?= build
+
+# The smoke configuration keeps its session rows in macros, the ONU one in flops.
+MC_DPI_SRCS := dv/model/lve_model.c dv/unit/mc/lve_mc_ref.c
+MC_DPI_CFLAGS := -I$(abspath include) -I$(abspath dv/model)
+
+TESTS += mc
+mc_FILES := dv/unit/mc/mc.f
+mc_TOP := tb_lve_mc_smoke
+mc_SEEDS := 1 2 3
+mc_DPI_SRCS := $(MC_DPI_SRCS)
+mc_DPI_CFLAGS := $(MC_DPI_CFLAGS)
+mc_DPI_LIBS := -lcrypto
+
+TESTS += mc_onu
+mc_onu_FILES := dv/unit/mc/mc.f
+mc_onu_TOP := tb_lve_mc_onu
+mc_onu_SEEDS := 1 2 3
+mc_onu_DPI_SRCS := $(MC_DPI_SRCS)
+mc_onu_DPI_CFLAGS := $(MC_DPI_CFLAGS)
+mc_onu_DPI_LIBS := -lcrypto
+
+# DELIBERATE K2 FAULT
+# The copy's CMAC takes its second subkey without the reduction, so the
+# self-test on the 40-byte example, whose last block is partial, must fail.
+# The run passes only if the testbench sees selftest_fail_o at done.
+MC_K2_BUILD := $(BUILD)/test/mc_k2fault
+MC_K2_SEED := 1
+MC_K2_LINE := K2_LINE_UNSET
+MC_K2_FAULT := K2_FAULT_UNSET
+
+.PHONY: test-mc-k2fault
+
+$(MC_K2_BUILD)/rtl/lve.f: $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv) dv/unit/mc/test.mk
+	@rm -rf $(@D)
+	@mkdir -p $(@D)
+	@cp -r rtl/. $(@D)/
+	@count=$$(grep -cF '$(MC_K2_LINE)' $(@D)/lve_cmac.sv); \
+	  if [ "$$count" != 1 ]; then \
+	    echo "test-mc-k2fault: the K2 line is found $$count times in lve_cmac.sv, expected once"; \
+	    rm -rf $(@D); exit 1; fi
+	@sed -i 's/$(subst /,\/,$(MC_K2_LINE))/$(subst /,\/,$(MC_K2_FAULT))/' $(@D)/lve_cmac.sv
+	@grep -qF '$(MC_K2_FAULT)' $(@D)/lve_cmac.sv \
+	  || { echo "test-mc-k2fault: the K2 line was not changed"; rm -rf $(@D); exit 1; }
+
+$(MC_K2_BUILD)/k2fault.f: $(MC_K2_BUILD)/rtl/lve.f dv/unit/mc/tb_lve_mc.sv
+	@printf '%s\n' "-F rtl/lve.f" "-F rtl/lve_macros_sim.f" "$(abspath dv/unit/mc/tb_lve_mc.sv)" > $@
+
+test-mc-k2fault: $(MC_K2_BUILD)/k2fault.f $(BUILD)/test/mc/dpi.so
+	@log=$(MC_K2_BUILD)/sim.log; \
+	if $(call SIM,$<,tb_lve_mc_smoke,$(MC_K2_SEED),$(BUILD)/test/mc/dpi.so,+K2FAULT) > $$log 2>&1 \
+	    && grep -Eq '$(PASS_LINE)' $$log; \
+	then echo "test-mc-k2fault: pass, the self-test failed on the copy ($$log)"; \
+	else echo "test-mc-k2fault: fail, the self-test did not catch the fault ($$log)"; \
+	  grep -E '^ERROR' $$log | head -5; exit 1; fi
