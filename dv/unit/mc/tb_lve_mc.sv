@@ -113,6 +113,7 @@ module tb_lve_mc_bench
   // CHECKS
   int passed;
   int failed;
+  int event_kinds[2][2];  // source, uncorrectable
 
   function automatic void fail(string what);
     failed++;
@@ -125,6 +126,8 @@ module tb_lve_mc_bench
   endfunction
 
   task automatic finish_run();
+    $display("events: %0d corrected and %0d poisoned by commands, %0d and %0d by the scrub",
+             event_kinds[0][0], event_kinds[0][1], event_kinds[1][0], event_kinds[1][1]);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "management crypto unit test failed");
     $finish;
@@ -148,6 +151,7 @@ module tb_lve_mc_bench
       if (ecc_valid) begin
         seen_events.push_back('{cycle: cycle, ev: ecc});
         event_count++;
+        event_kinds[ecc.src][ecc.uncorrectable]++;
         if (ecc.src == SK_SRC_SCRUB) begin
           check(scrub_off_cycles <= 8, $sformatf(
                 "cycle %0d: scrub event on row %0d with the scrub disabled", cycle, ecc.row));
@@ -673,12 +677,13 @@ module tb_lve_mc_bench
     foreach (buffer_image[index]) buffer_image[index] = 8'h00;
     rst_n = 1'b1;
 
+    // Cycle 0 is the one in which the reset is released.
     for (waited = 0; waited < SELFTEST_BOUND; waited++) begin
-      @(negedge clk);
+      if (waited > 0) @(negedge clk);
       if (!unlocked) begin
         if (buf_locked) locked_cycles++;
         else unlocked = 1'b1;
-        if (waited == 1) check(buf_locked, "buf_locked_o low in the second cycle out of reset");
+        if (waited == 1) check(buf_locked, "buf_locked_o low in the cycle after the reset");
       end else begin
         check(!buf_locked, $sformatf("buf_locked_o rose again %0d cycles out of reset", waited));
       end
@@ -977,6 +982,7 @@ module tb_lve_mc_bench
     int pass_at;
     int found_at[2];
     int offset;
+    string source;
     stop_scrub();
     load(row);
     set_scrub(1'b1, $urandom_range(5));
@@ -1020,18 +1026,23 @@ module tb_lve_mc_bench
             expect_event(row, 1'b0, {half_count(rows[row].flips, 1) != 0,
                                      half_count(rows[row].flips, 0) != 0},
                          SK_SRC_SCRUB, 1'b0, 1'b1);
-            load(row);
-            derive(row, latency);
+            sk_load(row, random_key(), '0, latency);
           end
           1: begin
             expect_event(row, 1'b0, {half_count(rows[row].flips, 1) != 0,
                                      half_count(rows[row].flips, 0) != 0},
                          SK_SRC_SCRUB, 1'b0, 1'b1);
             zeroize(row / CFG.onus, latency);
-            derive(row, latency);
           end
           default: derive(row, latency);
         endcase
+        source = "none";
+        foreach (seen_events[index]) begin
+          if (seen_events[index].ev.row == SK_ROW_W'(row)) source = seen_events[index].ev.src.name();
+        end
+        $display("scrub step: %s %0d cycles from the repair took %0d cycles, repair by %s",
+                 op == 0 ? "load" : op == 1 ? "zeroize" : "derive", offset, latency, source);
+        if (op != 2) derive(row, latency);
         check_events($sformatf("request %0d cycles from the scrub repair, op %0d", offset, op));
       end
     end

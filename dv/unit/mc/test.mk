@@ -1,8 +1,17 @@
 BUILD ?= build
 
 # The smoke configuration keeps its session rows in macros, the ONU one in flops.
-MC_DPI_SRCS := dv/model/lve_model.c dv/unit/mc/lve_mc_ref.c
+# The model is C and goes in as an object of the C compiler, because
+# Verilator would compile a .c source as C++.
+MC_MODEL_OBJ := $(BUILD)/test/mc_model/lve_model.o
+MC_DPI_SRCS := $(MC_MODEL_OBJ) dv/unit/mc/lve_mc_ref.c
 MC_DPI_CFLAGS := -I$(abspath include) -I$(abspath dv/model)
+
+$(MC_MODEL_OBJ): dv/model/lve_model.c dv/model/lve_model.h include/lve_regs.h
+	@mkdir -p $(@D)
+	$(CC) -O2 -fPIC -Iinclude -Idv/model -c -o $@ $<
+
+$(BUILD)/test/mc/verilator/Vmc $(BUILD)/test/mc_onu/verilator/Vmc_onu: $(MC_MODEL_OBJ)
 
 TESTS += mc
 mc_FILES := dv/unit/mc/mc.f
@@ -21,13 +30,13 @@ mc_onu_DPI_CFLAGS := $(MC_DPI_CFLAGS)
 mc_onu_DPI_LIBS := -lcrypto
 
 # DELIBERATE K2 FAULT
-# The copy's CMAC takes its second subkey without the reduction, so the
-# self-test on the 40-byte example, whose last block is partial, must fail.
+# The copy's CMAC takes K1 for K2, so the self-test on the 40-byte example,
+# whose last block is partial, must fail.
 # The run passes only if the testbench sees selftest_fail_o at done.
 MC_K2_BUILD := $(BUILD)/test/mc_k2fault
 MC_K2_SEED := 1
-MC_K2_LINE := K2_LINE_UNSET
-MC_K2_FAULT := K2_FAULT_UNSET
+MC_K2_LINE := assign subkey_2 = cmac_double(subkey_1);
+MC_K2_FAULT := assign subkey_2 = subkey_1;
 
 .PHONY: test-mc-k2fault
 
@@ -39,8 +48,9 @@ $(MC_K2_BUILD)/rtl/lve.f: $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv) dv/unit/m
 	  if [ "$$count" != 1 ]; then \
 	    echo "test-mc-k2fault: the K2 line is found $$count times in lve_cmac.sv, expected once"; \
 	    rm -rf $(@D); exit 1; fi
-	@sed -i 's/$(subst /,\/,$(MC_K2_LINE))/$(subst /,\/,$(MC_K2_FAULT))/' $(@D)/lve_cmac.sv
-	@grep -qF '$(MC_K2_FAULT)' $(@D)/lve_cmac.sv \
+	@pattern=$$(printf '%s' '$(MC_K2_LINE)' | sed 's/[][\/.^$$*]/\\&/g'); \
+	  sed -i "s/$$pattern/$(MC_K2_FAULT)/" $(@D)/lve_cmac.sv
+	@grep -qF '$(MC_K2_FAULT)' $(@D)/lve_cmac.sv && ! grep -qF '$(MC_K2_LINE)' $(@D)/lve_cmac.sv \
 	  || { echo "test-mc-k2fault: the K2 line was not changed"; rm -rf $(@D); exit 1; }
 
 $(MC_K2_BUILD)/k2fault.f: $(MC_K2_BUILD)/rtl/lve.f dv/unit/mc/tb_lve_mc.sv
