@@ -1011,27 +1011,30 @@ module tb_lve_mc_bench
     $display("scrub repair of row %0d seen %0d cycles after a pass, interval %0d", row,
              found_at[0], scrub_cfg.interval);
 
-    for (int op = 0; op < 3; op++) begin
+    // Loads, zeroizes and derives on a single flip, then loads and derives on
+    // a double flip that the step poisons instead of repairing.
+    for (int trial = 0; trial < 5; trial++) begin
+      automatic int op = trial % 3;
+      automatic bit twice = trial >= 3;
+      if (trial == 4) op = 2;
       for (offset = -6; offset <= 3; offset++) begin
         automatic int target;
-        if (!rows[row].valid) load(row);
+        automatic logic [1:0] halves;
+        if (!rows[row].valid || rows[row].poisoned) load(row);
         check_events("scrub step setup");
         wait_pass(pass_at);
         @(negedge clk);
-        place_flips(row, single_mask($urandom_range(1)));
+        place_flips(row, twice ? double_mask($urandom_range(1)) : single_mask($urandom_range(1)));
+        halves = {half_count(rows[row].flips, 1) != 0, half_count(rows[row].flips, 0) != 0};
         target = pass_at + found_at[0] + offset;
         while (cycle < target) @(negedge clk);
         case (op)
           0: begin
-            expect_event(row, 1'b0, {half_count(rows[row].flips, 1) != 0,
-                                     half_count(rows[row].flips, 0) != 0},
-                         SK_SRC_SCRUB, 1'b0, 1'b1);
+            expect_event(row, twice, halves, SK_SRC_SCRUB, 1'b0, 1'b1);
             sk_load(row, random_key(), '0, latency);
           end
           1: begin
-            expect_event(row, 1'b0, {half_count(rows[row].flips, 1) != 0,
-                                     half_count(rows[row].flips, 0) != 0},
-                         SK_SRC_SCRUB, 1'b0, 1'b1);
+            expect_event(row, twice, halves, SK_SRC_SCRUB, 1'b0, 1'b1);
             zeroize(row / CFG.onus, latency);
           end
           default: derive(row, latency);
@@ -1040,10 +1043,12 @@ module tb_lve_mc_bench
         foreach (seen_events[index]) begin
           if (seen_events[index].ev.row == SK_ROW_W'(row)) source = seen_events[index].ev.src.name();
         end
-        $display("scrub step: %s %0d cycles from the repair took %0d cycles, repair by %s",
-                 op == 0 ? "load" : op == 1 ? "zeroize" : "derive", offset, latency, source);
+        $display("scrub step: %s on a %s flip %0d cycles from the step's event took %0d cycles, found by %s",
+                 op == 0 ? "load" : op == 1 ? "zeroize" : "derive", twice ? "double" : "single",
+                 offset, latency, source);
         if (op != 2) derive(row, latency);
-        check_events($sformatf("request %0d cycles from the scrub repair, op %0d", offset, op));
+        check_events($sformatf("request %0d cycles from the scrub step, op %0d, %s flip", offset,
+                               op, twice ? "double" : "single"));
       end
     end
   endtask
