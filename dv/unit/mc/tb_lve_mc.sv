@@ -1,21 +1,41 @@
-// Testbench of the management crypto unit against the C model and its own model of the session rows.
+// Unit testbench of the management crypto unit, checked against the C model.
 module tb_lve_mc_bench
   import lve_pkg::*;
 #(
     parameter lve_cfg_t CFG = LVE_CFG_SMOKE
 ) ();
 
-  import "DPI-C" function void mc_ref_message_byte(input int index, input int value);
-  import "DPI-C" function int mc_ref_cmac(input bit [127:0] key, input int length,
-                                          output bit [127:0] tag);
-  import "DPI-C" function void mc_ref_derive(input bit [127:0] session, input bit [127:0] block,
-                                             output bit [127:0] key);
-  import "DPI-C" function int mc_ref_spec_derive(input bit [127:0] session, input bit [127:0] block,
-                                                 output bit [127:0] key);
-  import "DPI-C" function int mc_ref_mic(input bit [127:0] session, input int dir, input int length,
-                                         output bit [63:0] mic);
-  import "DPI-C" function int mc_ref_spec_mic(input bit [127:0] session, input int dir,
-                                              input int length, output bit [63:0] mic);
+  import "DPI-C" function void mc_ref_message_byte(
+    input int index,
+    input int value
+  );
+  import "DPI-C" function int mc_ref_cmac(
+    input bit [127:0] key,
+    input int length,
+    output bit [127:0] tag
+  );
+  import "DPI-C" function void mc_ref_derive(
+    input  bit [127:0] session,
+    input  bit [127:0] block,
+    output bit [127:0] key
+  );
+  import "DPI-C" function int mc_ref_spec_derive(
+    input  bit [127:0] session,
+    input  bit [127:0] block,
+    output bit [127:0] key
+  );
+  import "DPI-C" function int mc_ref_mic(
+    input bit [127:0] session,
+    input int dir,
+    input int length,
+    output bit [63:0] mic
+  );
+  import "DPI-C" function int mc_ref_spec_mic(
+    input bit [127:0] session,
+    input int dir,
+    input int length,
+    output bit [63:0] mic
+  );
 
   localparam int PERIOD = 4;
   localparam int ROWS = CFG.ports * CFG.onus;
@@ -58,25 +78,25 @@ module tb_lve_mc_bench
   } seen_event_t;
 
   // DUT
-  logic                  clk;
-  logic                  rst_n;
-  logic                  req_valid;
-  lve_mc_req_t           req;
-  logic                  rsp_valid;
-  lve_mc_rsp_t           rsp;
-  logic                  busy;
-  logic                  buf_locked;
-  logic                  buf_req;
-  logic                  buf_we;
-  logic [ BUF_ROW_W-1:0] buf_addr;
-  logic [BUF_DATA_W-1:0] buf_wdata;
-  logic [BUF_DATA_W-1:0] buf_rdata;
-  lve_scrub_cfg_t        scrub_cfg;
-  logic                  ecc_valid;
-  lve_sk_ev_t            ecc;
-  logic                  scrub_pass;
-  logic                  selftest_done;
-  logic                  selftest_fail;
+  logic                            clk;
+  logic                            rst_n;
+  logic                            req_valid;
+  lve_mc_req_t                     req;
+  logic                            rsp_valid;
+  lve_mc_rsp_t                     rsp;
+  logic                            busy;
+  logic                            buf_locked;
+  logic                            buf_req;
+  logic                            buf_we;
+  logic           [ BUF_ROW_W-1:0] buf_addr;
+  logic           [BUF_DATA_W-1:0] buf_wdata;
+  logic           [BUF_DATA_W-1:0] buf_rdata;
+  lve_scrub_cfg_t                  scrub_cfg;
+  logic                            ecc_valid;
+  lve_sk_ev_t                      ecc;
+  logic                            scrub_pass;
+  logic                            selftest_done;
+  logic                            selftest_fail;
 
   lve_mc_unit #(
       .CFG  (CFG),
@@ -144,7 +164,7 @@ module tb_lve_mc_bench
   int          scrub_off_cycles;
   int          busy_cycles;
   bit          done_seen;
-  seen_event_t seen_events[$];
+  seen_event_t seen_events      [$];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -184,9 +204,9 @@ module tb_lve_mc_bench
   end
 
   // SESSION ROWS
-  row_t            rows                                                                     [ROWS];
-  expected_event_t expected_events                                                          [$];
-  logic      [7:0] buffer_image                                                             [MSG_BYTES];
+  row_t                  rows           [     ROWS];
+  expected_event_t       expected_events[        $];
+  logic            [7:0] buffer_image   [MSG_BYTES];
 
   function automatic int half_count(logic [CODE_W-1:0] flips, int half);
     int count = 0;
@@ -214,7 +234,7 @@ module tb_lve_mc_bench
     if (rows[row].poisoned) return READ_POISONED;
     ones[0] = half_count(rows[row].flips, 0);
     ones[1] = half_count(rows[row].flips, 1);
-    halves = {ones[1] != 0, ones[0] != 0};
+    halves  = {ones[1] != 0, ones[0] != 0};
     if (halves == 2'b00) return READ_GOOD;
     if (ones[0] >= 2 || ones[1] >= 2) begin
       rows[row].poisoned = 1'b1;
@@ -246,16 +266,26 @@ module tb_lve_mc_bench
         end
       end
       check(found, $sformatf(
-            "%s: unexpected event in cycle %0d: row %0d, %s, halves %b, uncorrectable %0b", what,
-            seen.cycle, seen.ev.row, seen.ev.src.name(), seen.ev.halves, seen.ev.uncorrectable));
+            "%s: unexpected event in cycle %0d: row %0d, %s, halves %b, uncorrectable %0b",
+            what,
+            seen.cycle,
+            seen.ev.row,
+            seen.ev.src.name(),
+            seen.ev.halves,
+            seen.ev.uncorrectable
+            ));
     end
     foreach (expected_events[slot]) begin
       automatic expected_event_t entry = expected_events[slot];
       if (!entry.optional) begin
         check(matched[slot], $sformatf(
-              "%s: missing event: row %0d, %s, halves %b, uncorrectable %0b", what, entry.ev.row,
-              entry.any_source ? "any source" : entry.ev.src.name(), entry.ev.halves,
-              entry.ev.uncorrectable));
+              "%s: missing event: row %0d, %s, halves %b, uncorrectable %0b",
+              what,
+              entry.ev.row,
+              entry.any_source ? "any source" : entry.ev.src.name(),
+              entry.ev.halves,
+              entry.ev.uncorrectable
+              ));
       end
     end
     seen_events.delete();
@@ -304,7 +334,7 @@ module tb_lve_mc_bench
     int first = position_in_half(half);
     int second;
     do second = position_in_half(half); while (second == first);
-    mask[first] = 1'b1;
+    mask[first]  = 1'b1;
     mask[second] = 1'b1;
     return mask;
   endfunction
@@ -333,8 +363,8 @@ module tb_lve_mc_bench
     mc_ref_derive(session, {8'h00, context_bytes}, key);
     check(mc_ref_spec_derive(session, {8'h00, context_bytes}, composed) == 0,
           "model CMAC refused a derivation block");
-    check(key == composed, $sformatf("model derive %h differs from CMAC(SK, 01 || C) %h", key,
-                                     composed));
+    check(key == composed, $sformatf(
+          "model derive %h differs from CMAC(SK, 01 || C) %h", key, composed));
     return key;
   endfunction
 
@@ -342,11 +372,12 @@ module tb_lve_mc_bench
                                                  int length);
     bit [MIC_W-1:0] mic;
     bit [MIC_W-1:0] composed;
-    for (int index = 0; index < length; index++) mc_ref_message_byte(index, int'(buffer_image[index]));
+    for (int index = 0; index < length; index++)
+    mc_ref_message_byte(index, int'(buffer_image[index]));
     check(mc_ref_mic(session, int'(dir), length, mic) == 0, "model refused a MIC");
     check(mc_ref_spec_mic(session, int'(dir), length, composed) == 0, "model CMAC refused a MIC");
-    check(mic == composed, $sformatf("model MIC %h differs from CMAC(Ki, H || M) %h", mic,
-                                     composed));
+    check(mic == composed, $sformatf("model MIC %h differs from CMAC(Ki, H || M) %h", mic, composed
+          ));
     return mic;
   endfunction
 
@@ -381,8 +412,8 @@ module tb_lve_mc_bench
     end
     for (int example = 0; example < 4; example++) begin
       check(mc_ref_cmac(RFC_KEY, RFC_LENGTHS[example], tag) == 0, "model CMAC refused");
-      check(tag == RFC_TAGS[example], $sformatf("model CMAC of RFC 4493 example %0d: %h", example + 1,
-                                                tag));
+      check(tag == RFC_TAGS[example], $sformatf(
+            "model CMAC of RFC 4493 example %0d: %h", example + 1, tag));
     end
   endtask
 
@@ -432,11 +463,12 @@ module tb_lve_mc_bench
     req_valid = 1'b0;
     req = junk_request();
     forever begin
-      check(busy, $sformatf("%s: busy_o low %0d cycles after the request", request.op.name(),
-                            cycle - start));
+      check(busy, $sformatf(
+            "%s: busy_o low %0d cycles after the request", request.op.name(), cycle - start));
       if (message) begin
-        check(buf_locked, $sformatf("%s: buf_locked_o low %0d cycles after the request",
-                                    request.op.name(), cycle - start));
+        check(buf_locked, $sformatf(
+              "%s: buf_locked_o low %0d cycles after the request", request.op.name(), cycle - start
+              ));
       end
       if (rsp_valid) break;
       if (cycle - start > COMMAND_TIMEOUT) begin
@@ -448,10 +480,10 @@ module tb_lve_mc_bench
     response = rsp;
     latency = cycle - start;
     last_response_cycle = cycle;
-    check(response.op == request.op, $sformatf("%s: response op %s", request.op.name(),
-                                               response.op.name()));
-    check(latency <= bound, $sformatf("%s: %0d cycles, bound %0d", request.op.name(), latency,
-                                      bound));
+    check(response.op == request.op, $sformatf(
+          "%s: response op %s", request.op.name(), response.op.name()));
+    check(latency <= bound, $sformatf("%s: %0d cycles, bound %0d", request.op.name(), latency, bound
+          ));
     @(negedge clk);
     check(!busy, $sformatf("%s: busy_o high in the cycle after the response", request.op.name()));
     check(!rsp_valid, $sformatf("%s: second response", request.op.name()));
@@ -464,8 +496,8 @@ module tb_lve_mc_bench
     request.key = key;
     request.inject = inject;
     run_command(request, LOAD_BOUND, response, latency);
-    check(response.result == RES_OK, $sformatf("SK load of row %0d: %s", row,
-                                               response.result.name()));
+    check(response.result == RES_OK, $sformatf("SK load of row %0d: %s", row, response.result.name()
+          ));
     check(response.key == '0 && response.mic == '0, "SK load: key or MIC in the response");
     rows[row].valid = 1'b1;
     rows[row].poisoned = 1'b0;
@@ -482,8 +514,8 @@ module tb_lve_mc_bench
     lve_mc_req_t request = make_request(MC_ZEROIZE, port * CFG.onus);
     lve_mc_rsp_t response;
     run_command(request, ZEROIZE_BOUND, response, latency);
-    check(response.result == RES_OK, $sformatf("zeroize of port %0d: %s", port,
-                                               response.result.name()));
+    check(response.result == RES_OK, $sformatf(
+          "zeroize of port %0d: %s", port, response.result.name()));
     check(response.key == '0 && response.mic == '0, "zeroize: key or MIC in the response");
     model_zeroize(port);
   endtask
@@ -514,10 +546,15 @@ module tb_lve_mc_bench
     expected = outcome == READ_GOOD ? model_derive(rows[row].key, request.context_bytes) : '0;
     run_command(request, DERIVE_BOUND, response, latency);
     check(response.result == session_result(outcome), $sformatf(
-          "derive on row %0d: %s, expected %s", row, response.result.name(),
-          session_result(outcome).name()));
-    check(response.key == expected, $sformatf("derive on row %0d: key %h, expected %h", row,
-                                              response.key, expected));
+          "derive on row %0d: %s, expected %s",
+          row,
+          response.result.name(),
+          session_result(
+              outcome
+          ).name()
+          ));
+    check(response.key == expected, $sformatf(
+          "derive on row %0d: key %h, expected %h", row, response.key, expected));
     check(response.mic == '0, "derive: MIC in the response");
   endtask
 
@@ -544,15 +581,29 @@ module tb_lve_mc_bench
     result = response.result;
     mic = response.mic;
     check(response.result == expected_result, $sformatf(
-          "%s on row %0d, %0d bytes, %s, %0d-byte MIC: %s, expected %s", op.name(), row, length,
-          dir.name(), mic8 ? 8 : 4, response.result.name(), expected_result.name()));
+          "%s on row %0d, %0d bytes, %s, %0d-byte MIC: %s, expected %s",
+          op.name(),
+          row,
+          length,
+          dir.name(),
+          mic8 ? 8 : 4,
+          response.result.name(),
+          expected_result.name()
+          ));
     if (op == MC_MIC_GEN && expected_result == RES_OK) begin
       check(response.mic == expected, $sformatf(
-            "MIC of row %0d, %0d bytes, %s, %0d-byte MIC: %h, expected %h", row, length,
-            dir.name(), mic8 ? 8 : 4, response.mic, expected));
+            "MIC of row %0d, %0d bytes, %s, %0d-byte MIC: %h, expected %h",
+            row,
+            length,
+            dir.name(),
+            mic8 ? 8 : 4,
+            response.mic,
+            expected
+            ));
     end else begin
-      check(response.mic == '0, $sformatf("%s ending %s: MIC %h in the response", op.name(),
-                                          response.result.name(), response.mic));
+      check(response.mic == '0, $sformatf(
+            "%s ending %s: MIC %h in the response", op.name(), response.result.name(), response.mic
+            ));
     end
     check(response.key == '0, $sformatf("%s: key in the response", op.name()));
   endtask
@@ -592,14 +643,15 @@ module tb_lve_mc_bench
     logic [BUF_DATA_W-1:0] last_word;
     for (int row = 0; row <= BUF_ROWS; row++) begin
       if (row > 0) begin
-        check(buf_rdata == image_row(row - 1), $sformatf(
-              "%s: buffer row %0d reads %h, expected %h", what, row - 1, buf_rdata,
-              image_row(row - 1)));
+        check(
+            buf_rdata == image_row(row - 1), $sformatf(
+            "%s: buffer row %0d reads %h, expected %h", what, row - 1, buf_rdata, image_row(row - 1)
+            ));
       end
       if (row < BUF_ROWS) begin
         check(!buf_locked, $sformatf("%s: buf_locked_o high at a buffer read", what));
-        buf_req = 1'b1;
-        buf_we = 1'b0;
+        buf_req  = 1'b1;
+        buf_we   = 1'b0;
         buf_addr = BUF_ROW_W'(row);
       end
       @(negedge clk);
@@ -612,7 +664,7 @@ module tb_lve_mc_bench
 
   // SCRUB
   task automatic set_scrub(bit enable, int interval);
-    scrub_cfg.enable = enable;
+    scrub_cfg.enable   = enable;
     scrub_cfg.interval = SCRUB_INTERVAL_W'(interval);
   endtask
 
@@ -650,8 +702,11 @@ module tb_lve_mc_bench
     for (int pass = 1; pass < count; pass++) begin
       wait_pass(at);
       check(at - previous == pass_period(), $sformatf(
-            "scrub pass took %0d cycles, expected %0d (interval %0d)", at - previous,
-            pass_period(), scrub_cfg.interval));
+            "scrub pass took %0d cycles, expected %0d (interval %0d)",
+            at - previous,
+            pass_period(),
+            scrub_cfg.interval
+            ));
       previous = at;
     end
   endtask
@@ -694,13 +749,12 @@ module tb_lve_mc_bench
     end
     $display("self-test done %0d cycles out of reset, buffer locked for %0d cycles", waited,
              locked_cycles);
-    check(selftest_done, $sformatf("selftest_done_o low %0d cycles out of reset",
-                                   SELFTEST_BOUND));
+    check(selftest_done, $sformatf("selftest_done_o low %0d cycles out of reset", SELFTEST_BOUND));
     check(!buf_locked, "buf_locked_o high at selftest_done_o");
     check(locked_cycles >= BUF_ROWS, $sformatf(
           "buffer locked for %0d cycles, too few to clear %0d rows", locked_cycles, BUF_ROWS));
-    check(selftest_fail == expect_fail, $sformatf("selftest_fail_o %0b at done, expected %0b",
-                                                  selftest_fail, expect_fail));
+    check(selftest_fail == expect_fail, $sformatf(
+          "selftest_fail_o %0b at done, expected %0b", selftest_fail, expect_fail));
   endtask
 
   // CASES
@@ -717,8 +771,8 @@ module tb_lve_mc_bench
     $display("latency: derive %0d cycles (bound %0d, reported)", latency, DERIVE_BOUND);
     for (int index = 0; index < 8; index++) begin
       write_message(LENGTHS[index]);
-      mic_command(row, MC_MIC_GEN, LENGTHS[index], lve_dir_e'($urandom_range(1)), 1'b1, '0,
-                  result, mic, latency);
+      mic_command(row, MC_MIC_GEN, LENGTHS[index], lve_dir_e'($urandom_range(1)), 1'b1, '0, result,
+                  mic, latency);
       $display("latency: MIC generate of %0d bytes %0d cycles (bound %0d)", LENGTHS[index],
                latency, mic_bound(LENGTHS[index]));
     end
@@ -741,11 +795,11 @@ module tb_lve_mc_bench
           automatic int row = $urandom_range(ROWS - 1);
           if (!rows[row].valid || $urandom_range(3) == 0) load(row);
           write_message(LENGTHS[index]);
-          mic_command(row, MC_MIC_GEN, LENGTHS[index], lve_dir_e'(dir), mic8 != 0,
-                      {$urandom(), $urandom()}, result, mic, latency);
+          mic_command(row, MC_MIC_GEN, LENGTHS[index], lve_dir_e'(dir), mic8 != 0, {
+                      $urandom(), $urandom()}, result, mic, latency);
           given = mic8 != 0 ? mic : {mic[MIC_W-1:32], $urandom()};
-          mic_command(row, MC_MIC_CHECK, LENGTHS[index], lve_dir_e'(dir), mic8 != 0, given,
-                      result, mic, latency);
+          mic_command(row, MC_MIC_CHECK, LENGTHS[index], lve_dir_e'(dir), mic8 != 0, given, result,
+                      mic, latency);
           derive(row, latency);
         end
       end
@@ -782,8 +836,8 @@ module tb_lve_mc_bench
         expected = mic_field(model_mic(rows[row].key, dir, length), mic8);
         check(expected != right, "one message bit left the model MIC unchanged");
         mic_command(row, MC_MIC_CHECK, length, dir, mic8, right, result, mic, latency);
-        check(result == RES_MIC_MISMATCH, $sformatf("message bit %0d: %s", position,
-                                                    result.name()));
+        check(result == RES_MIC_MISMATCH, $sformatf("message bit %0d: %s", position, result.name()
+              ));
         buffer_image[byte_index][position%8] ^= 1'b1;
         write_row(byte_index / 8, image_row(byte_index / 8));
       end
@@ -791,7 +845,7 @@ module tb_lve_mc_bench
       // MIC bit
       begin
         automatic logic [MIC_W-1:0] wrong = right;
-        wrong[mic8 ? $urandom_range(63) : $urandom_range(63, 32)] ^= 1'b1;
+        wrong[mic8?$urandom_range(63) : $urandom_range(63, 32)] ^= 1'b1;
         mic_command(row, MC_MIC_CHECK, length, dir, mic8, wrong, result, mic, latency);
         check(result == RES_MIC_MISMATCH, $sformatf("MIC bit: %s", result.name()));
       end
@@ -807,8 +861,8 @@ module tb_lve_mc_bench
       expected = mic_field(model_mic(rows[row].key, dir, other_length), mic8);
       check(expected != right, "another length left the model MIC unchanged");
       mic_command(row, MC_MIC_CHECK, other_length, dir, mic8, right, result, mic, latency);
-      check(result == RES_MIC_MISMATCH, $sformatf("length %0d for %0d: %s", other_length, length,
-                                                  result.name()));
+      check(result == RES_MIC_MISMATCH, $sformatf(
+            "length %0d for %0d: %s", other_length, length, result.name()));
 
       // And the right one still matches
       mic_command(row, MC_MIC_CHECK, length, dir, mic8, right, result, mic, latency);
@@ -833,11 +887,11 @@ module tb_lve_mc_bench
     write_message(17);
     derive(row, latency);
     mic_command(row, MC_MIC_GEN, 17, DIR_DS, 1'b1, '0, result, mic, latency);
-    check(result == RES_NO_SESSION, $sformatf("MIC generate without a session key: %s",
-                                              result.name()));
+    check(result == RES_NO_SESSION, $sformatf(
+          "MIC generate without a session key: %s", result.name()));
     mic_command(row, MC_MIC_CHECK, 17, DIR_US, 1'b0, '0, result, mic, latency);
-    check(result == RES_NO_SESSION, $sformatf("MIC check without a session key: %s",
-                                              result.name()));
+    check(result == RES_NO_SESSION, $sformatf("MIC check without a session key: %s", result.name()
+          ));
 
     // Injected flips, each position rule
     for (int trial = 0; trial < 24; trial++) begin
@@ -850,8 +904,10 @@ module tb_lve_mc_bench
       sk_load(row, random_key(), inject, latency);
       derive(row, latency);
       derive(row, latency);
-      check_events($sformatf("injection %0d at %0d and %0d, flips %b", trial, inject.pos_a,
-                             inject.pos_b, inject.flip));
+      check_events(
+          $sformatf(
+          "injection %0d at %0d and %0d, flips %b", trial, inject.pos_a, inject.pos_b, inject.flip
+          ));
     end
 
     // Poisoned row
@@ -866,7 +922,8 @@ module tb_lve_mc_bench
       sk_load(row, random_key(), inject, latency);
       write_message(48);
       mic_command(row, MC_MIC_GEN, 48, DIR_US, 1'b1, '0, result, mic, latency);
-      check(result == RES_SK_UNCORR, $sformatf("MIC on an injected double flip: %s", result.name()));
+      check(result == RES_SK_UNCORR, $sformatf("MIC on an injected double flip: %s", result.name()
+            ));
       derive(row, latency);
       mic_command(row, MC_MIC_CHECK, 48, DIR_US, 1'b1, '0, result, mic, latency);
       check(result == RES_SK_UNCORR, $sformatf("MIC check on a poisoned row: %s", result.name()));
@@ -880,16 +937,21 @@ module tb_lve_mc_bench
       automatic int previous = last_response_cycle;
       automatic int start = cycle;
       row = $urandom_range(ROWS - 1);
-      case ($urandom_range(3))
+      case ($urandom_range(
+          3
+      ))
         0: load(row);
         1: derive(row, latency);
-        2: mic_command(row, MC_MIC_GEN, 0, lve_dir_e'($urandom_range(1)), 1'($urandom_range(1)), '0,
-                       result, mic, latency);
-        default: mic_command(row, MC_MIC_CHECK, 0, lve_dir_e'($urandom_range(1)),
-                             1'($urandom_range(1)), {$urandom(), $urandom()}, result, mic, latency);
+        2:
+        mic_command(row, MC_MIC_GEN, 0, lve_dir_e'($urandom_range(1)), 1'($urandom_range(1)), '0,
+                    result, mic, latency);
+        default:
+        mic_command(row, MC_MIC_CHECK, 0, lve_dir_e'($urandom_range(1)), 1'($urandom_range(1)), {
+                    $urandom(), $urandom()}, result, mic, latency);
       endcase
-      if (command > 0) check(start == previous + 1, $sformatf(
-            "back-to-back request in cycle %0d, busy_o fell in cycle %0d", start, previous + 1));
+      if (command > 0)
+        check(start == previous + 1, $sformatf(
+              "back-to-back request in cycle %0d, busy_o fell in cycle %0d", start, previous + 1));
     end
     check_events("sessions");
   endtask
@@ -909,12 +971,15 @@ module tb_lve_mc_bench
         0: mask = single_mask(0);
         1: mask = single_mask(1);
         2: mask = single_mask(0) | single_mask(1);
-        default: mask = double_mask($urandom_range(1)) | ($urandom_range(1) != 0 ? single_mask(1) : '0);
+        default:
+        mask = double_mask($urandom_range(1)) | ($urandom_range(1) != 0 ? single_mask(1) : '0);
       endcase
       if (kind == 3 && half_count(mask, 1) > 2) mask = double_mask(1);
       place_flips(row, mask);
       write_message(16);
-      case ($urandom_range(2))
+      case ($urandom_range(
+          2
+      ))
         0: derive(row, latency);
         1: mic_command(row, MC_MIC_GEN, 16, DIR_DS, 1'b0, '0, result, mic, latency);
         default: mic_command(row, MC_MIC_CHECK, 16, DIR_US, 1'b1, '0, result, mic, latency);
@@ -987,7 +1052,7 @@ module tb_lve_mc_bench
     load(row);
     set_scrub(1'b1, $urandom_range(5));
 
-    // Calibrate twice: flip in the cycle after a pass, see when the scrub
+    // Calibrate twice: flip just after a pass and see when the scrub
     // reports the repair.
     for (int round = 0; round < 2; round++) begin
       automatic int count = event_count;
@@ -1005,9 +1070,10 @@ module tb_lve_mc_bench
       found_at[round] = seen_events[$].cycle - pass_at;
       check_events("scrub step calibration");
     end
-    check(found_at[0] == found_at[1], $sformatf(
-          "scrub repair of row %0d at %0d and %0d cycles after a pass", row, found_at[0],
-          found_at[1]));
+    check(
+        found_at[0] == found_at[1], $sformatf(
+        "scrub repair of row %0d at %0d and %0d cycles after a pass", row, found_at[0], found_at[1]
+        ));
     $display("scrub repair of row %0d seen %0d cycles after a pass, interval %0d", row,
              found_at[0], scrub_cfg.interval);
 
@@ -1041,14 +1107,20 @@ module tb_lve_mc_bench
         endcase
         source = "none";
         foreach (seen_events[index]) begin
-          if (seen_events[index].ev.row == SK_ROW_W'(row)) source = seen_events[index].ev.src.name();
+          if (seen_events[index].ev.row == SK_ROW_W'(row))
+            source = seen_events[index].ev.src.name();
         end
-        $display("scrub step: %s on a %s flip %0d cycles from the step's event took %0d cycles, found by %s",
-                 op == 0 ? "load" : op == 1 ? "zeroize" : "derive", twice ? "double" : "single",
-                 offset, latency, source);
+        $display(
+            "scrub step: %s, %s flip, %0d cycles from the event: %0d cycles, found by %s",
+            op == 0 ? "load" : op == 1 ? "zeroize" : "derive", twice ? "double" : "single", offset,
+            latency, source);
         if (op != 2) derive(row, latency);
-        check_events($sformatf("request %0d cycles from the scrub step, op %0d, %s flip", offset,
-                               op, twice ? "double" : "single"));
+        check_events($sformatf(
+                     "request %0d cycles from the scrub step, op %0d, %s flip",
+                     offset,
+                     op,
+                     twice ? "double" : "single"
+                     ));
       end
     end
   endtask
@@ -1074,8 +1146,8 @@ module tb_lve_mc_bench
       @(negedge clk);
       req_valid = 1'b0;
       req = junk_request();
-      check(busy, $sformatf("abort at %0d: busy_o low %0d cycles after the MIC request", point,
-                            cycle - start));
+      check(busy, $sformatf(
+            "abort at %0d: busy_o low %0d cycles after the MIC request", point, cycle - start));
       if (rsp_valid) begin
         if (aborted_at < 0) begin
           aborted_at = cycle;
@@ -1090,8 +1162,8 @@ module tb_lve_mc_bench
           check(rsp.op == MC_ZEROIZE && rsp.result == RES_OK, $sformatf(
                 "abort at %0d: second response %s %s", point, rsp.op.name(), rsp.result.name()));
           check(cycle - stop_at <= ABORT_BOUND + ZEROIZE_BOUND, $sformatf(
-                "abort at %0d: zeroize ended %0d cycles after its request", point,
-                cycle - stop_at));
+                "abort at %0d: zeroize ended %0d cycles after its request", point, cycle - stop_at
+                ));
         end
       end else if (aborted_at < 0 && stop_at < 0) begin
         check(buf_locked, "buf_locked_o low during a MIC command");
@@ -1111,8 +1183,8 @@ module tb_lve_mc_bench
     @(negedge clk);
     check(!busy, "busy_o high after the zeroize that aborted a MIC");
     for (int onu = 0; onu < CFG.onus && onu < 4; onu++) begin
-      derive((row / CFG.onus) * CFG.onus + (onu == 0 ? row % CFG.onus : $urandom_range(
-             CFG.onus - 1)), latency);
+      derive((row / CFG.onus) * CFG.onus + (onu == 0 ? row % CFG.onus : $urandom_range(CFG.onus - 1
+             )), latency);
     end
   endtask
 
@@ -1178,13 +1250,14 @@ module tb_lve_mc_bench
 
   // ASSERTIONS
   response_zero_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !rsp_valid |-> rsp.key == '0 && rsp.mic == '0)
-  else fail($sformatf("cycle %0d: rsp_o key %h or MIC %h outside a response", cycle, rsp.key,
-                      rsp.mic));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rsp_valid |-> rsp.key == '0 && rsp.mic == '0)
+  else fail($sformatf("cycle %0d: key %h or MIC %h outside a response", cycle, rsp.key, rsp.mic));
 
   outputs_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({rsp_valid, busy, buf_locked, ecc_valid, scrub_pass, selftest_done}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {rsp_valid, busy, buf_locked, ecc_valid, scrub_pass, selftest_done}
+  ))
   else fail($sformatf("cycle %0d: unknown control output", cycle));
 
   // SEQUENCE
