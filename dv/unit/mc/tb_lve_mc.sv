@@ -1246,6 +1246,22 @@ module tb_lve_mc_bench
     load(row);
     derive(row, latency);
     check_events("reset");
+
+    // A reset in the middle of a session-key load leaves the row without a key.
+    for (int point = 1; point <= 3; point++) begin
+      row = $urandom_range(ROWS - 1);
+      request = make_request(MC_SK_LOAD, row);
+      request.key = random_key();
+      request.inject.armed = 1'b0;
+      req_valid = 1'b1;
+      req = request;
+      @(negedge clk);
+      req_valid = 1'b0;
+      repeat (point - 1) @(negedge clk);
+      reset_unit(1'b0);
+      derive(row, latency);
+      check_events("reset during a load");
+    end
   endtask
 
   // ASSERTIONS
