@@ -2,6 +2,7 @@ lve_pkg.sv
 lve_aes_pipe.sv
 lve_aes_round.sv
 lve_aes_sbox.sv
+lve_apb_mc.sv
 lve_apb_regs.sv
 lve_cb_gen.sv
 lve_clock_gate.sv

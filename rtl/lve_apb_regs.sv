@@ -3,6 +3,8 @@ module lve_apb_regs
   import lve_pkg::*;
 #(
     parameter lve_cfg_t CFG = LVE_CFG_DEFAULT,
+    parameter type mc_req_t = lve_mc_req_t,
+    parameter type mc_rsp_t = lve_mc_rsp_t,
     localparam int unsigned PORT_SEL_W = 3,
     localparam int unsigned CLS_W = $bits(lve_err_e)
 ) (
@@ -43,6 +45,20 @@ module lve_apb_regs
     input  logic            [  CFG.ports-1:0] ecc_valid_i,
     input  lve_ecc_ev_t                       ecc_i          [    CFG.ports],
     input  logic            [  CFG.ports-1:0] scrub_pass_i,
+    output logic                              mc_req_valid_o,
+    output mc_req_t                           mc_req_o,
+    input  logic                              mc_rsp_valid_i,
+    input  mc_rsp_t                           mc_rsp_i,
+    input  logic                              mc_busy_i,
+    input  logic                              buf_locked_i,
+    output logic                              buf_req_o,
+    output logic                              buf_we_o,
+    output logic            [  BUF_ROW_W-1:0] buf_addr_o,
+    output logic            [ BUF_DATA_W-1:0] buf_wdata_o,
+    input  logic            [ BUF_DATA_W-1:0] buf_rdata_i,
+    input  logic                              sk_valid_i,
+    input  lve_sk_ev_t                        sk_i,
+    input  logic                              sk_pass_i,
     output logic                              irq_o
 );
 
@@ -87,7 +103,7 @@ module lve_apb_regs
 
   // CONSTANTS
   localparam logic [31:0] ID_VALUE = 32'h4C56_4530;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0300;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0400;
   // The frame length registers keep bits 18:3 only. Every value they can hold
   // is then a multiple of 8 no larger than MAX_FRAME_LEN, so that no fragment
   // inside a frame can take the next high-water index to 2^16.
@@ -100,23 +116,27 @@ module lve_apb_regs
   localparam int unsigned IRQ_CMD_DONE = 13;
   localparam int unsigned IRQ_CORRECTED = 14;
   localparam int unsigned IRQ_POISONED = 15;
-  localparam int unsigned IRQ_W = IRQ_POISONED + 1;
+  localparam int unsigned IRQ_MIC_MISMATCH = 16;
+  localparam int unsigned IRQ_W = IRQ_MIC_MISMATCH + 1;
   localparam int unsigned POLICY_LO = int'(ERR_HEADER);
   localparam int unsigned POLICY_HI = int'(ERR_REUSE);
   localparam int unsigned HI_W = STAT_W - 32;
   localparam int unsigned INJECT_PORT_LO = 24;
+  localparam int unsigned INJECT_SESSION = 28;
   localparam int unsigned SCRUB_INTERVAL_LO = 16;
   localparam logic [ECC_COUNT_W-1:0] COUNT_MAX = '1;
 
   // ACCESS
   logic access;
   logic write;
+  logic secure;
 
   // PREADY follows the synchronized reset. Every register is still in reset
   // while it is low, so the access decode does not need to look at it.
   assign pready_o = rst_ni;
   assign access   = psel_i && penable_i;
   assign write    = access && pwrite_i;
+  assign secure   = pprot_i[0] && !pprot_i[1];
 
   // STATE
   logic [FRAME_WORDS_W-1:0] frame_len_ds_q;  // in 8-byte words
@@ -132,12 +152,19 @@ module lve_apb_regs
   logic arg_slot_q;
   logic [FCNT_W-1:0] arg_frame_q;
   logic [31:0] key_q[KEY_WORDS];
+  logic [KEY_WORDS-1:0] key_written_q;
   logic [CFG.ports-1:0] cmd_valid_q;
   lve_cmd_t cmd_q;
   logic [PORT_SEL_W-1:0] cmd_port_q;
+  lve_cmd_op_e cmd_op_q;  // as written to CMD
   logic cmd_busy_q;
   logic cmd_done_q;
   lve_result_e cmd_result_q;
+  lve_result_e part_result_q;  // first result that was not ok, of the answers so far
+  logic port_wait_q;  // a port owes the running command its answer
+  logic unit_wait_q;  // the management unit owes it
+  logic mc_req_pending_q;
+  mc_req_t mc_req_q;
   logic [31:0] read_word_q;
   logic [STAT_W-1:0] cycles_q;
   logic [STAT_W-1:0] snap_cycles_q;
@@ -151,6 +178,8 @@ module lve_apb_regs
   logic [ECC_POS_W-1:0] inject_pos_b_q;
   logic [1:0] inject_flip_q;
   logic [PORT_SEL_W-1:0] inject_port_q;
+  logic inject_session_q;  // arms a session-key load instead of a key load
+  logic session_inject_used_q;  // the running session-key load took the arming
   logic [CFG.ports-1:0] inject_armed_q;  // one-hot, a present port only
   logic [CFG.ports-1:0][ECC_COUNT_W-1:0] corrected_q;
   logic [CFG.ports-1:0][ECC_COUNT_W-1:0] uncorrectable_q;
@@ -159,6 +188,10 @@ module lve_apb_regs
   logic [CFG.ports-1:0][ECC_COUNT_W-1:0] passes_q;
 
   // DECODE
+  logic mc_hit;
+  logic mc_writable;
+  logic mc_refused;
+  logic [31:0] mc_read_data;
   logic [31:0] read_data;
   logic mapped;
   logic writable;
@@ -254,7 +287,7 @@ module lve_apb_regs
         writable = 1'b1;
       end
       ADDR_CMD: writable = 1'b1;
-      ADDR_CMD_STATUS: read_data = {20'd0, cmd_result_q, 6'd0, cmd_done_q, cmd_busy_q};
+      ADDR_CMD_STATUS: read_data = {19'd0, cmd_result_q, 6'd0, cmd_done_q, cmd_busy_q};
       ADDR_CMD_PORT_ID: begin
         read_data = 32'(arg_port_id_q);
         writable  = 1'b1;
@@ -291,7 +324,9 @@ module lve_apb_regs
       ADDR_ECC_INJECT: begin
         read_data = {
           inject_armed_q != '0,
-          4'd0,
+          2'd0,
+          inject_session_q,
+          1'b0,
           inject_port_q,
           6'd0,
           inject_flip_q,
@@ -306,6 +341,9 @@ module lve_apb_regs
           read_data = pipe_word;
         end else if (ecc_hit) begin
           read_data = ecc_word_q;
+        end else if (mc_hit) begin
+          read_data = mc_read_data;
+          writable  = mc_writable;
         end else begin
           mapped = 1'b0;
         end
@@ -313,24 +351,111 @@ module lve_apb_regs
     endcase
   end
 
+  // COMMAND DECODE
+  lve_cmd_op_e start_op;
+  logic start_mc;  // opcodes 8 to 11, arguments from the MC registers
+  logic start_message;
+  logic start_takes_key;
+  logic [PORT_SEL_W-1:0] start_port;
+  logic start_names_onu;
+  logic start_bad;
+  logic start_secure_only;
+  logic start_abort;  // a zeroize that ends the running MIC command
+  logic msg_busy;
+  logic cmd_refused;
+  mc_req_t mc_args;
+  logic mc_bcast;
+  logic mc_slot;
+  logic mic_load;
+  logic mic_fail;
+  logic mc_result_valid;
+  lve_result_e mc_result;
+  logic sk_corrected;
+  logic sk_poisoned;
+
+  assign start_op = lve_cmd_op_e'(pwdata_i[3:0]);
+  assign start_message = (start_op == CMD_MIC_GEN) || (start_op == CMD_MIC_CHECK);
+  assign start_mc = (start_op == CMD_SK_LOAD) || (start_op == CMD_DERIVE) || start_message;
+  assign start_takes_key = (start_op == CMD_KEY_LOAD) || (start_op == CMD_SK_LOAD);
+  assign start_port = start_mc ? PORT_SEL_W'(mc_args.port) : pwdata_i[10:8];
+  assign start_names_onu = (start_op == CMD_CLS_INSERT) || (start_op == CMD_CLS_MODIFY)
+                         || (start_op == CMD_KEY_LOAD) || (start_op == CMD_ANNOUNCE);
+
+  // A build with fewer ONUs than the field can name refuses the others. The
+  // broadcast context keeps its own address, the broadcast bit, and has no session key.
+  assign start_bad = (32'(start_port) >= CFG.ports) || (start_op == CMD_NOP)
+                   || (32'(start_op) > 32'(CMD_MIC_CHECK))
+                   || (start_names_onu && !arg_bcast_q && (32'(arg_onu_q) >= CFG.onus))
+                   || (start_mc && (mc_bcast || (32'(mc_args.onu) >= CFG.onus)))
+                   || (start_message && (32'(mc_args.length) > MSG_BYTES))
+                   || (start_takes_key && (key_written_q != '1));
+
+  assign start_secure_only = (32'(start_op) >= 32'(CMD_KEY_LOAD))
+                           && (32'(start_op) <= 32'(CMD_MIC_CHECK));
+  assign msg_busy = cmd_busy_q && ((cmd_op_q == CMD_MIC_GEN) || (cmd_op_q == CMD_MIC_CHECK));
+
+  // A zeroize that would end with bad argument cannot abort, so it is refused like any
+  // other CMD write while busy.
+  assign start_abort = msg_busy && (start_op == CMD_ZEROIZE) && !start_bad;
+  assign cmd_refused = !ready_i || (cmd_busy_q && !start_abort) || (start_secure_only && !secure);
+
   // ERRORS
   logic cmd_hit;
   logic key_hit;
-  logic key_allowed;
   logic write_error;
+  logic read_error;
   logic write_ok;
 
   assign cmd_hit = (paddr_i == ADDR_CMD);
   assign key_hit = (paddr_i[11:4] == ADDR_KEY0[11:4]) && (paddr_i[1:0] == 2'd0);
-  assign key_allowed = pprot_i[0] && !pprot_i[1];
 
-  assign write_error = !mapped || !writable || (pstrb_i != 4'hF)
-                     || (cmd_hit && (cmd_busy_q || !ready_i))
-                     || (key_hit && !key_allowed);
+  assign write_error = !mapped || !writable || (pstrb_i != 4'hF) || (cmd_hit && cmd_refused)
+                     || (key_hit && !secure) || mc_refused;
+  assign read_error = !mapped || mc_refused;
 
   assign write_ok = write && !write_error;
-  assign pslverr_o = pready_o && access && (pwrite_i ? write_error : !mapped);
-  assign prdata_o = (pready_o && access && !pwrite_i) ? read_data : '0;
+  assign pslverr_o = pready_o && access && (pwrite_i ? write_error : read_error);
+  assign prdata_o = (pready_o && access && !pwrite_i && !read_error) ? read_data : '0;
+
+  // MANAGEMENT REGISTERS
+  lve_apb_mc #(
+      .CFG  (CFG),
+      .req_t(mc_req_t)
+  ) u_apb_mc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .psel_i        (psel_i),
+      .penable_i     (penable_i),
+      .pwrite_i      (pwrite_i),
+      .paddr_i       (paddr_i),
+      .pwdata_i      (pwdata_i),
+      .secure_i      (secure),
+      .write_ok_i    (write_ok),
+      .msg_busy_i    (msg_busy),
+      .hit_o         (mc_hit),
+      .writable_o    (mc_writable),
+      .refused_o     (mc_refused),
+      .read_data_o   (mc_read_data),
+      .args_o        (mc_args),
+      .bcast_o       (mc_bcast),
+      .slot_o        (mc_slot),
+      .mic_load_i    (mic_load),
+      .mic_i         (mc_rsp_i.mic),
+      .mic_fail_i    (mic_fail),
+      .result_valid_i(mc_result_valid),
+      .result_i      (mc_result),
+      .buf_locked_i  (buf_locked_i),
+      .buf_req_o     (buf_req_o),
+      .buf_we_o      (buf_we_o),
+      .buf_addr_o    (buf_addr_o),
+      .buf_wdata_o   (buf_wdata_o),
+      .buf_rdata_i   (buf_rdata_i),
+      .sk_valid_i    (sk_valid_i),
+      .sk_i          (sk_i),
+      .sk_pass_i     (sk_pass_i),
+      .sk_corrected_o(sk_corrected),
+      .sk_poisoned_o (sk_poisoned)
+  );
 
   // CONFIGURATION REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -381,6 +506,7 @@ module lve_apb_regs
   logic ecc_ctrl_write;
   logic inject_write;
   logic [CFG.ports-1:0] inject_arm;
+  logic [CFG.ports-1:0] session_disarm;
 
   assign ecc_ctrl_write = write_ok && (paddr_i == ADDR_ECC_CTRL);
   assign inject_write   = write_ok && (paddr_i == ADDR_ECC_INJECT);
@@ -403,11 +529,13 @@ module lve_apb_regs
       inject_pos_b_q <= '0;
       inject_flip_q  <= '0;
       inject_port_q  <= '0;
+      inject_session_q <= 1'b0;
     end else if (inject_write) begin
       inject_pos_a_q <= pwdata_i[ECC_POS_W-1:0];
       inject_pos_b_q <= pwdata_i[2*ECC_POS_W-1:ECC_POS_W];
       inject_flip_q  <= pwdata_i[2*ECC_POS_W+:2];
       inject_port_q  <= pwdata_i[INJECT_PORT_LO+:PORT_SEL_W];
+      inject_session_q <= pwdata_i[INJECT_SESSION];
     end
   end
 
@@ -422,14 +550,14 @@ module lve_apb_regs
     end else if (inject_write) begin
       inject_armed_q <= inject_arm;
     end else begin
-      inject_armed_q <= inject_armed_q & ~inject_done_i;
+      inject_armed_q <= inject_armed_q & ~inject_done_i & ~session_disarm;
     end
   end
 
   always_comb begin
     for (int port = 0; port < int'(CFG.ports); port++) begin
       inject_o[port] = '{
-          armed: inject_armed_q[port],
+          armed: inject_armed_q[port] && !inject_session_q,
           flip: inject_flip_q,
           pos_b: inject_pos_b_q,
           pos_a: inject_pos_a_q
@@ -437,27 +565,23 @@ module lve_apb_regs
     end
   end
 
-  // COMMAND START
-  lve_cmd_op_e start_op;
-  logic [PORT_SEL_W-1:0] start_port;
-  logic start_names_onu;
-  logic start_bad;
+  // COMMAND FLOW
   logic cmd_start;
-  logic rsp_hit;
+  logic port_rsp;
+  logic unit_rsp;  // the unit's answer to the running command
+  logic unit_rsp_aborted;  // a MIC command ended by an accepted zeroize
+  logic derive_load;
+  logic cmd_end;
+  logic cmd_mc;
   logic key_clear;
+  lve_result_e end_result;
   lve_cmd_rsp_t rsp_selected;
+  lve_ecc_inject_t session_inject;
+  mc_req_t start_req;
+  logic [KEY_W-1:0] key_words;
 
-  assign start_op = lve_cmd_op_e'(pwdata_i[3:0]);
-  assign start_port = pwdata_i[10:8];
-  assign start_names_onu = (start_op == CMD_CLS_INSERT) || (start_op == CMD_CLS_MODIFY)
-                         || (start_op == CMD_KEY_LOAD) || (start_op == CMD_ANNOUNCE);
-
-  // A build with fewer ONUs than the field can name refuses the others. The
-  // broadcast context keeps its own address, the broadcast bit.
-  assign start_bad = (32'(start_port) >= CFG.ports) || (start_op == CMD_NOP)
-                   || (32'(start_op) > 32'(CMD_ZEROIZE))
-                   || (start_names_onu && !arg_bcast_q && (32'(arg_onu_q) >= CFG.onus));
   assign cmd_start = write_ok && cmd_hit;
+  assign key_words = {key_q[0], key_q[1], key_q[2], key_q[3]};
 
   always_comb begin
     rsp_selected = '0;
@@ -468,52 +592,119 @@ module lve_apb_regs
     end
   end
 
-  assign rsp_hit = cmd_busy_q && ((rsp_valid_i & (CFG.ports'(1) << cmd_port_q)) != '0);
+  assign port_rsp = port_wait_q && ((rsp_valid_i & (CFG.ports'(1) << cmd_port_q)) != '0);
 
-  // The key words are wiped when a key load ends, whatever its result, and the wipe wins
-  // over a key write in the same cycle.
-  assign key_clear = (rsp_hit && (cmd_q.op == CMD_KEY_LOAD))
-                   || (cmd_start && start_bad && (start_op == CMD_KEY_LOAD));
+  // A MIC answer that meets or follows an accepted zeroize is taken as aborted, whatever it
+  // carries, so MIC0, MIC1 and MIC_FAILS stay as they were.
+  assign unit_rsp_aborted = mc_rsp_valid_i
+                          && ((mc_rsp_i.op == MC_MIC_GEN) || (mc_rsp_i.op == MC_MIC_CHECK))
+                          && ((cmd_op_q == CMD_ZEROIZE) || (cmd_start && start_abort));
+  assign unit_rsp = unit_wait_q && mc_rsp_valid_i && !unit_rsp_aborted;
+  assign derive_load = unit_rsp && (cmd_op_q == CMD_DERIVE) && (mc_rsp_i.result == RES_OK);
 
+  // The first answer that is not ok gives the result, the port's ahead of the unit's.
+  always_comb begin
+    end_result = part_result_q;
+    if (port_rsp && (end_result == RES_OK)) end_result = rsp_selected.result;
+    if (unit_rsp && (end_result == RES_OK)) end_result = mc_rsp_i.result;
+  end
+
+  assign cmd_end = (port_rsp || unit_rsp) && (port_rsp || !port_wait_q) && (unit_rsp || !unit_wait_q)
+                 && !derive_load;
+  assign cmd_mc = (32'(cmd_op_q) >= 32'(CMD_SK_LOAD)) && (32'(cmd_op_q) <= 32'(CMD_MIC_CHECK));
+
+  assign mic_load = unit_rsp && (cmd_op_q == CMD_MIC_GEN) && (mc_rsp_i.result == RES_OK);
+  assign mic_fail = unit_rsp && (cmd_op_q == CMD_MIC_CHECK) && (mc_rsp_i.result == RES_MIC_MISMATCH);
+  assign mc_result_valid = (cmd_end && cmd_mc) || (cmd_start && start_bad && start_mc)
+                         || unit_rsp_aborted;
+  assign mc_result = unit_rsp_aborted ? RES_ABORTED : (cmd_start ? RES_BAD_ARG : end_result);
+
+  // The key words are wiped when a key load or session-key load ends, whatever its result,
+  // and the wipe wins over a key write in the same cycle. The key load of a derive leaves
+  // them, because its key never passed through them.
+  assign key_clear = (cmd_end && ((cmd_op_q == CMD_KEY_LOAD) || (cmd_op_q == CMD_SK_LOAD)))
+                   || (cmd_start && start_bad && start_takes_key);
+
+  // UNIT REQUEST
+  always_comb begin
+    session_inject = '{
+        armed: 1'b0,
+        flip: inject_flip_q,
+        pos_b: inject_pos_b_q,
+        pos_a: inject_pos_a_q
+    };
+    for (int port = 0; port < int'(CFG.ports); port++) begin
+      if (start_port == PORT_SEL_W'(port)) begin
+        session_inject.armed = inject_armed_q[port] && inject_session_q;
+      end
+    end
+  end
+
+  always_comb begin
+    start_req = mc_args;
+    start_req.port = MC_PORT_W'(start_port);
+    start_req.key = '0;
+    start_req.inject = '0;
+    if (start_op != CMD_MIC_CHECK) start_req.mic = '0;
+    if (start_op != CMD_DERIVE) start_req.context_bytes = '0;
+    unique case (start_op)
+      CMD_SK_LOAD: begin
+        start_req.op = MC_SK_LOAD;
+        start_req.key = key_words;
+        start_req.inject = session_inject;
+      end
+      CMD_DERIVE: start_req.op = MC_DERIVE;
+      CMD_MIC_GEN: start_req.op = MC_MIC_GEN;
+      CMD_MIC_CHECK: start_req.op = MC_MIC_CHECK;
+      default: begin
+        start_req = '0;
+        start_req.op = MC_ZEROIZE;
+        start_req.port = MC_PORT_W'(start_port);
+      end
+    endcase
+  end
+
+  // A zeroize request waits out a MIC answer in its own cycle, so the unit never sees an
+  // abort of a command that has just ended.
+  assign mc_req_valid_o = mc_req_pending_q && !mc_rsp_valid_i;
+  assign mc_req_o = mc_req_q;
+
+  // COMMAND STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmd_valid_q  <= '0;
-      cmd_q        <= '0;
-      cmd_port_q   <= '0;
-      cmd_busy_q   <= 1'b0;
-      cmd_done_q   <= 1'b0;
-      cmd_result_q <= RES_OK;
-      read_word_q  <= '0;
+      cmd_valid_q      <= '0;
+      cmd_q            <= '0;
+      cmd_port_q       <= '0;
+      cmd_op_q         <= CMD_NOP;
+      cmd_busy_q       <= 1'b0;
+      cmd_done_q       <= 1'b0;
+      cmd_result_q     <= RES_OK;
+      part_result_q    <= RES_OK;
+      port_wait_q      <= 1'b0;
+      unit_wait_q      <= 1'b0;
+      mc_req_pending_q <= 1'b0;
+      mc_req_q         <= '0;
+      read_word_q      <= '0;
     end else begin
       cmd_valid_q <= cmd_valid_q & ~cmd_ready_i;
 
-      if (cmd_start) begin
-        cmd_done_q <= 1'b0;
-        cmd_port_q <= start_port;
-        if (start_bad) begin
-          cmd_done_q   <= 1'b1;
-          cmd_result_q <= RES_BAD_ARG;
-        end else begin
-          cmd_busy_q    <= 1'b1;
-          cmd_valid_q   <= CFG.ports'(1) << start_port;
-          cmd_q.op      <= start_op;
-          cmd_q.port_id <= arg_port_id_q;
-          cmd_q.onu     <= arg_onu_q;
-          cmd_q.bcast   <= arg_bcast_q;
-          cmd_q.encrypt <= arg_encrypt_q;
-          cmd_q.slot    <= arg_slot_q;
-          cmd_q.key     <= {key_q[0], key_q[1], key_q[2], key_q[3]};
-          cmd_q.frame   <= arg_frame_q;
-          cmd_q.grace   <= grace_q;
-        end
+      if (port_rsp) port_wait_q <= 1'b0;
+      if (unit_rsp) unit_wait_q <= 1'b0;
+      if (port_rsp || unit_rsp) part_result_q <= end_result;
+
+      // Derive: the unit's key goes to the port as a key load of the target slot.
+      if (derive_load) begin
+        port_wait_q <= 1'b1;
+        cmd_valid_q <= CFG.ports'(1) << cmd_port_q;
+        cmd_q.key   <= mc_rsp_i.key;
       end
 
-      if (rsp_hit) begin
+      if (cmd_end) begin
         cmd_busy_q   <= 1'b0;
         cmd_done_q   <= 1'b1;
-        cmd_result_q <= rsp_selected.result;
+        cmd_result_q <= end_result;
         cmd_q.key    <= '0;
-        if (cmd_q.op == CMD_CLS_READ) begin
+        if (cmd_op_q == CMD_CLS_READ) begin
           read_word_q <= {
             rsp_selected.row,
             5'd0,
@@ -528,24 +719,83 @@ module lve_apb_regs
           };
         end
       end
+
+      if (mc_req_valid_o) begin
+        mc_req_pending_q <= 1'b0;
+        mc_req_q         <= '0;
+      end
+
+      if (cmd_start) begin
+        cmd_done_q    <= 1'b0;
+        cmd_op_q      <= start_op;
+        cmd_port_q    <= start_port;
+        part_result_q <= RES_OK;
+        if (start_bad) begin
+          cmd_done_q   <= 1'b1;
+          cmd_result_q <= RES_BAD_ARG;
+        end else begin
+          cmd_busy_q       <= 1'b1;
+          port_wait_q      <= 32'(start_op) <= 32'(CMD_ZEROIZE);
+          unit_wait_q      <= 32'(start_op) >= 32'(CMD_ZEROIZE);
+          mc_req_pending_q <= 32'(start_op) >= 32'(CMD_ZEROIZE);
+          mc_req_q         <= start_req;
+          if (32'(start_op) <= 32'(CMD_ZEROIZE)) begin
+            cmd_valid_q <= CFG.ports'(1) << start_port;
+          end
+          cmd_q.op      <= (start_op == CMD_DERIVE) ? CMD_KEY_LOAD : start_op;
+          cmd_q.port_id <= arg_port_id_q;
+          cmd_q.onu     <= start_mc ? mc_args.onu : arg_onu_q;
+          cmd_q.bcast   <= !start_mc && arg_bcast_q;
+          cmd_q.encrypt <= arg_encrypt_q;
+          cmd_q.slot    <= start_mc ? mc_slot : arg_slot_q;
+          cmd_q.key     <= (start_op == CMD_KEY_LOAD) ? key_words : '0;
+          cmd_q.frame   <= arg_frame_q;
+          cmd_q.grace   <= grace_q;
+        end
+      end
     end
   end
 
   assign cmd_valid_o = cmd_valid_q;
   assign cmd_o       = cmd_q;
 
+  // SESSION-KEY INJECTION
+  // The arming is spent when the load that took it ends, unless ECC_INJECT was written since.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      session_inject_used_q <= 1'b0;
+    end else if (inject_write) begin
+      session_inject_used_q <= 1'b0;
+    end else if (cmd_start && !start_bad && (start_op == CMD_SK_LOAD)) begin
+      session_inject_used_q <= session_inject.armed;
+    end
+  end
+
+  always_comb begin
+    session_disarm = '0;
+    if (cmd_end && (cmd_op_q == CMD_SK_LOAD) && session_inject_used_q) begin
+      session_disarm = CFG.ports'(1) << cmd_port_q;
+    end
+    if (cmd_start && !start_bad && (start_op == CMD_ZEROIZE) && inject_session_q) begin
+      session_disarm = session_disarm | (CFG.ports'(1) << start_port);
+    end
+  end
+
   // KEY WORDS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      key_written_q <= '0;
       for (int word = 0; word < int'(KEY_WORDS); word++) begin
         key_q[word] <= '0;
       end
     end else if (key_clear) begin
+      key_written_q <= '0;
       for (int word = 0; word < int'(KEY_WORDS); word++) begin
         key_q[word] <= '0;
       end
     end else if (write_ok && key_hit) begin
-      key_q[paddr_i[3:2]] <= pwdata_i;
+      key_q[paddr_i[3:2]]         <= pwdata_i;
+      key_written_q[paddr_i[3:2]] <= 1'b1;
     end
   end
 
@@ -614,9 +864,10 @@ module lve_apb_regs
     irq_set = '0;
     irq_set[IRQ_SELFTEST-1:1] = counted_i[IRQ_SELFTEST-1:1];
     irq_set[IRQ_SELFTEST] = selftest_fail_i && !selftest_fail_q;
-    irq_set[IRQ_CMD_DONE] = rsp_hit || (cmd_start && start_bad);
-    irq_set[IRQ_CORRECTED] = (event_valid_q & ~event_poisoned) != '0;
-    irq_set[IRQ_POISONED] = (event_valid_q & event_poisoned) != '0;
+    irq_set[IRQ_CMD_DONE] = cmd_end || (cmd_start && start_bad);
+    irq_set[IRQ_CORRECTED] = ((event_valid_q & ~event_poisoned) != '0) || sk_corrected;
+    irq_set[IRQ_POISONED] = ((event_valid_q & event_poisoned) != '0) || sk_poisoned;
+    irq_set[IRQ_MIC_MISMATCH] = mic_fail;
   end
 
   assign irq_clear = (write_ok && (paddr_i == ADDR_IRQ_STATUS)) ? pwdata_i[IRQ_W-1:1] : '0;
@@ -682,7 +933,7 @@ module lve_apb_regs
 
   rsp_expected_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (rsp_valid_i != '0) |-> cmd_busy_q && (rsp_valid_i == (CFG.ports'(1) << cmd_port_q)));
+    (rsp_valid_i != '0) |-> port_wait_q && (rsp_valid_i == (CFG.ports'(1) << cmd_port_q)));
 
   apb_enable_in_access_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) penable_i |-> psel_i);
@@ -695,6 +946,51 @@ module lve_apb_regs
 
   busy_or_done_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(cmd_busy_q && cmd_done_q));
+
+  unit_rsp_expected_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mc_rsp_valid_i |-> unit_wait_q);
+
+  mc_request_allowed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mc_req_valid_o |-> selftest_done_i && cmd_busy_q && unit_wait_q
+      && (!mc_busy_i || ((mc_req_o.op == MC_ZEROIZE) && (cmd_op_q == CMD_ZEROIZE))));
+
+  mc_request_one_cycle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mc_req_valid_o |=> !mc_req_valid_o);
+
+  busy_write_only_abort_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_start && cmd_busy_q |-> (start_op == CMD_ZEROIZE) && msg_busy && secure);
+
+  abort_answered_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_start && start_abort |-> ##[0:4] mc_rsp_valid_i
+      && ((mc_rsp_i.op == MC_MIC_GEN) || (mc_rsp_i.op == MC_MIC_CHECK)));
+
+  aborted_leaves_mic_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unit_rsp_aborted |-> !mic_load && !mic_fail);
+
+  // The derived key lives only in the command register, and only while its load is out.
+  command_key_private_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (cmd_q.key != '0) |-> cmd_busy_q && port_wait_q && (cmd_q.op == CMD_KEY_LOAD));
+
+  derive_key_unread_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mc_rsp_valid_i && (mc_rsp_i.op == MC_DERIVE) && !(write_ok && key_hit)
+    |=> $stable(key_words) && $stable(read_word_q)
+      && $stable(key_written_q));
+
+  key_cleared_at_end_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_end |=> cmd_q.key == '0);
+
+  key_words_cleared_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    key_clear |=> (key_words == '0) && (key_written_q == '0));
+
+  unit_key_cleared_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !mc_req_pending_q |-> (mc_req_q.key == '0) && (mc_req_q.mic == '0));
 
   inject_one_port_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(inject_armed_q));

@@ -126,16 +126,24 @@ module lve_top
   logic                            engine_ready_q;
   logic                            selftest_done;
   logic                            selftest_fail;
+  logic                            mc_selftest_done;
+  logic                            mc_selftest_fail;
+  logic                            engine_selftest_done;
+  logic                            engine_selftest_fail;
   logic          [FRAME_LEN_W-1:0] frame_len_ds;
   logic          [FRAME_LEN_W-1:0] frame_len_us;
   logic          [NUM_CLASSES-1:0] rx_policy;
   logic          [      PORTS-1:0] backlog_ok;
 
+  // The pipelines' test and the management unit's test both gate readiness.
+  assign engine_selftest_done = selftest_done && mc_selftest_done;
+  assign engine_selftest_fail = selftest_fail || mc_selftest_fail;
+
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       engine_ready_q <= 1'b0;
     end else begin
-      engine_ready_q <= selftest_done && !selftest_fail && (init_done == '1);
+      engine_ready_q <= engine_selftest_done && !engine_selftest_fail && (init_done == '1);
     end
   end
 
@@ -439,9 +447,53 @@ module lve_top
       .counted_o      (counted)
   );
 
+  // MANAGEMENT CRYPTO
+  logic                         mc_req_valid;
+  lve_mc_req_t                  mc_req;
+  logic                         mc_rsp_valid;
+  lve_mc_rsp_t                  mc_rsp;
+  logic                         mc_busy;
+  logic                         buf_locked;
+  logic                         buf_req;
+  logic                         buf_we;
+  logic        [ BUF_ROW_W-1:0] buf_addr;
+  logic        [BUF_DATA_W-1:0] buf_wdata;
+  logic        [BUF_DATA_W-1:0] buf_rdata;
+  logic                         sk_valid;
+  lve_sk_ev_t                   sk_ev;
+  logic                         sk_pass;
+
+  lve_mc_unit #(
+      .CFG  (CFG),
+      .req_t(lve_mc_req_t),
+      .rsp_t(lve_mc_rsp_t)
+  ) u_mc_unit (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .req_valid_i    (mc_req_valid),
+      .req_i          (mc_req),
+      .rsp_valid_o    (mc_rsp_valid),
+      .rsp_o          (mc_rsp),
+      .busy_o         (mc_busy),
+      .buf_locked_o   (buf_locked),
+      .buf_req_i      (buf_req),
+      .buf_we_i       (buf_we),
+      .buf_addr_i     (buf_addr),
+      .buf_wdata_i    (buf_wdata),
+      .buf_rdata_o    (buf_rdata),
+      .scrub_cfg_i    (scrub_cfg),
+      .ecc_valid_o    (sk_valid),
+      .ecc_o          (sk_ev),
+      .scrub_pass_o   (sk_pass),
+      .selftest_done_o(mc_selftest_done),
+      .selftest_fail_o(mc_selftest_fail)
+  );
+
   // REGISTERS
   lve_apb_regs #(
-      .CFG(CFG)
+      .CFG     (CFG),
+      .mc_req_t(lve_mc_req_t),
+      .mc_rsp_t(lve_mc_rsp_t)
   ) u_apb_regs (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
@@ -456,8 +508,8 @@ module lve_top
       .pready_o       (pready_o),
       .pslverr_o      (pslverr_o),
       .ready_i        (engine_ready_q),
-      .selftest_done_i(selftest_done),
-      .selftest_fail_i(selftest_fail),
+      .selftest_done_i(engine_selftest_done),
+      .selftest_fail_i(engine_selftest_fail),
       .zeroizing_i    (zeroizing != '0),
       .frame_len_ds_o (frame_len_ds),
       .frame_len_us_o (frame_len_us),
@@ -480,6 +532,20 @@ module lve_top
       .ecc_valid_i    (ecc_valid),
       .ecc_i          (ecc),
       .scrub_pass_i   (scrub_pass),
+      .mc_req_valid_o (mc_req_valid),
+      .mc_req_o       (mc_req),
+      .mc_rsp_valid_i (mc_rsp_valid),
+      .mc_rsp_i       (mc_rsp),
+      .mc_busy_i      (mc_busy),
+      .buf_locked_i   (buf_locked),
+      .buf_req_o      (buf_req),
+      .buf_we_o       (buf_we),
+      .buf_addr_o     (buf_addr),
+      .buf_wdata_o    (buf_wdata),
+      .buf_rdata_i    (buf_rdata),
+      .sk_valid_i     (sk_valid),
+      .sk_i           (sk_ev),
+      .sk_pass_i      (sk_pass),
       .irq_o          (irq_o)
   );
 
@@ -517,7 +583,14 @@ module lve_top
   end
 
   not_ready_without_selftest_a :
-  assert property (@(posedge clk_i) disable iff (!rst_n) engine_ready_q |-> selftest_done && !selftest_fail);
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    engine_ready_q |-> engine_selftest_done && !engine_selftest_fail);
+
+  mc_request_when_ready_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n) mc_req_valid |-> mc_selftest_done);
+
+  no_buffer_access_while_locked_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n) buf_req |-> !buf_locked);
 
   for (genvar port = 0; port < PORTS; port++) begin : g_tx_ready_checks
     localparam int unsigned TX = 2 * port + int'(tx_dir(CFG.role));
