@@ -5,7 +5,7 @@
 #define LVE_ID                        0x000u
 #define LVE_ID_VALUE                  0x4C564530u
 #define LVE_VERSION                   0x004u
-#define LVE_VERSION_VALUE             0x00010300u
+#define LVE_VERSION_VALUE             0x00010400u
 
 #define LVE_CONFIG                    0x008u
 #define LVE_CONFIG_PORTS_SHIFT        0u
@@ -49,7 +49,8 @@
 #define LVE_IRQ_CMD_DONE              (1u << 13)
 #define LVE_IRQ_ECC_CORRECTED         (1u << 14)
 #define LVE_IRQ_ECC_POISONED          (1u << 15)
-#define LVE_IRQ_MASK                  0x0000FFFEu
+#define LVE_IRQ_MIC_MISMATCH          (1u << 16)
+#define LVE_IRQ_MASK                  0x0001FFFEu
 
 /* COMMANDS */
 #define LVE_CMD                       0x030u
@@ -62,7 +63,7 @@
 #define LVE_CMD_STATUS_BUSY           (1u << 0)
 #define LVE_CMD_STATUS_DONE           (1u << 1)
 #define LVE_CMD_STATUS_RESULT_SHIFT   8u
-#define LVE_CMD_STATUS_RESULT_MASK    0x00000F00u
+#define LVE_CMD_STATUS_RESULT_MASK    0x00001F00u
 
 #define LVE_CMD_PORT_ID               0x038u
 #define LVE_CMD_PORT_ID_MASK          0x0000FFFFu
@@ -96,6 +97,11 @@
 #define LVE_KEY_WORDS                 4u
 #define LVE_KEY_PPROT_PRIVILEGED      0x1u
 #define LVE_KEY_PPROT_NONSECURE       0x2u
+
+/* Secure privileged access: PPROT[0] set and PPROT[1] clear. It is needed for the
+   MC argument registers, MIC0, MIC1, the message buffer, KEY writes and CMD writes of
+   opcodes 5 to 11. */
+#define LVE_PPROT_SECURE_PRIVILEGED   LVE_KEY_PPROT_PRIVILEGED
 
 /* SNAPSHOT */
 #define LVE_SNAP                      0x060u
@@ -137,6 +143,7 @@
 #define LVE_ECC_INJECT_FLIP_B         (1u << 17)
 #define LVE_ECC_INJECT_PORT_SHIFT     24u
 #define LVE_ECC_INJECT_PORT_MASK      0x07000000u
+#define LVE_ECC_INJECT_SESSION        (1u << 28)
 #define LVE_ECC_INJECT_ARMED          (1u << 31)
 
 #define LVE_ECC_STRIDE                16u
@@ -168,6 +175,68 @@
 #define LVE_ECC_ROW(onu, slot)        (2u * (onu) + (slot))
 #define LVE_ECC_POSITIONS             144u
 
+/* KEY DERIVATION AND MESSAGE INTEGRITY */
+#define LVE_MC_TARGET                 0x180u
+#define LVE_MC_TARGET_PORT_SHIFT      0u
+#define LVE_MC_TARGET_PORT_MASK       0x00000007u
+#define LVE_MC_TARGET_ONU_SHIFT       8u
+#define LVE_MC_TARGET_ONU_MASK        0x00007F00u
+#define LVE_MC_TARGET_BCAST           (1u << 15)
+#define LVE_MC_TARGET_SLOT_SHIFT      16u
+#define LVE_MC_TARGET_SLOT_MASK       0x00010000u
+
+#define LVE_MC_MSG                    0x184u
+#define LVE_MC_MSG_LENGTH_SHIFT       0u
+#define LVE_MC_MSG_LENGTH_MASK        0x00000FFFu
+#define LVE_MC_MSG_LENGTH_MAX         2048u
+#define LVE_MC_MSG_DIR_SHIFT          16u
+#define LVE_MC_MSG_DIR_MASK           0x00010000u
+#define LVE_MC_MSG_MIC8               (1u << 20)
+
+/* MC_CTX0[31:24] is the label's place, reads 0 and ignores writes. */
+#define LVE_MC_CTX(n)                 (0x188u + 4u * (n))
+#define LVE_MC_CTX_WORDS              4u
+#define LVE_MC_CTX0_MASK              0x00FFFFFFu
+#define LVE_MC_LABEL_DATA_KEY         0x01u
+#define LVE_MC_LABEL_MIC_KEY          0x02u
+
+#define LVE_MIC0                      0x198u
+#define LVE_MIC1                      0x19Cu
+
+#define LVE_MC_RESULT                 0x1A0u
+#define LVE_MC_RESULT_SHIFT           0u
+#define LVE_MC_RESULT_MASK            0x0000001Fu
+#define LVE_MC_RESULT_RECORDED        (1u << 8)
+
+#define LVE_MIC_FAILS                 0x1A4u
+#define LVE_SK_CORR                   0x1A8u
+#define LVE_SK_UNCORR                 0x1ACu
+
+#define LVE_SK_LAST                   0x1B0u
+#define LVE_SK_LAST_ROW_SHIFT         0u
+#define LVE_SK_LAST_ROW_MASK          0x000003FFu
+#define LVE_SK_LAST_HALVES_SHIFT      10u
+#define LVE_SK_LAST_HALVES_MASK       0x00000C00u
+#define LVE_SK_LAST_HALF0             (1u << 10)
+#define LVE_SK_LAST_HALF1             (1u << 11)
+#define LVE_SK_LAST_UNCORRECTABLE     (1u << 12)
+#define LVE_SK_LAST_SOURCE_SHIFT      13u
+#define LVE_SK_LAST_SOURCE_MASK       0x00002000u
+#define LVE_SK_LAST_RECORDED          (1u << 31)
+
+#define LVE_SK_SRC_COMMAND            0u
+#define LVE_SK_SRC_SCRUB              1u
+
+#define LVE_SK_PASSES                 0x1B4u
+
+/* Session-key row of a context: port * ONUs + ONU. */
+#define LVE_SK_ROW(port, onus, onu)   ((port) * (onus) + (onu))
+
+/* Message buffer: byte 4w in [31:24] of word w. */
+#define LVE_MSG(w)                    (0x800u + 4u * (w))
+#define LVE_MSG_WORDS                 512u
+#define LVE_MSG_BYTES                 2048u
+
 /* OPCODES */
 #define LVE_OP_INSERT                 1u
 #define LVE_OP_DELETE                 2u
@@ -176,6 +245,10 @@
 #define LVE_OP_KEY_LOAD               5u
 #define LVE_OP_ANNOUNCE               6u
 #define LVE_OP_ZEROIZE                7u
+#define LVE_OP_SK_LOAD                8u
+#define LVE_OP_DERIVE                 9u
+#define LVE_OP_MIC_GEN                10u
+#define LVE_OP_MIC_CHECK              11u
 
 /* RESULTS */
 #define LVE_RES_OK                    0u
@@ -193,6 +266,10 @@
 #define LVE_RES_HALF                  12u
 #define LVE_RES_SWITCH_GRACE          13u
 #define LVE_RES_BAD_ARGUMENT          14u
+#define LVE_RES_NO_SESSION            15u
+#define LVE_RES_SK_UNCORR             16u
+#define LVE_RES_MIC_MISMATCH          17u
+#define LVE_RES_ABORTED               18u
 
 /* ERROR CLASSES */
 #define LVE_CLASS_NONE                0u
