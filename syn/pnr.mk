@@ -8,17 +8,17 @@
 # layout. A unit of one direction is laid out in the direction
 # with the larger build, or for the ONU the direction that is new to it
 # (syn/units).
-PNR_UNITS ?= intake port_ctrl cb_gen ks_sched aes_pipe combine err_stats regs
+PNR_UNITS ?= intake port_ctrl cb_gen ks_sched aes_pipe combine err_stats regs mc
 PNR_WORK := $(CURDIR)/$(BUILD)/pnr
 LAYOUT_SYNTH := $(BUILD)/synth/$(LAYOUT_TOP)
 LAYOUT_WORK := $(PNR_WORK)/whole
 
 # The AES pipeline takes no configuration, so the ONU's and the 25G build's
 # are the layout build's.
-PNR_ONU_UNITS ?= intake port_ctrl cb_gen ks_sched combine err_stats regs
+PNR_ONU_UNITS ?= intake port_ctrl cb_gen ks_sched combine err_stats regs mc
 PNR_ONU_WORK := $(CURDIR)/$(BUILD)/pnr-onu
 ONU_UNIT_FILES := syn/units/lve_unit_onu.f
-PNR_25G_UNITS ?= intake port_ctrl cb_gen ks_sched combine err_stats regs
+PNR_25G_UNITS ?= intake port_ctrl cb_gen ks_sched combine err_stats regs mc
 PNR_25G_WORK := $(CURDIR)/$(BUILD)/pnr-25g
 UNIT_25G_FILES := syn/units/lve_unit_25g.f
 

@@ -47,6 +47,22 @@ module lve_unit_regs
     input  logic            [  CFG.ports-1:0]              ecc_valid_i,
     input  lve_ecc_ev_t     [  CFG.ports-1:0]              ecc_i,
     input  logic            [  CFG.ports-1:0]              scrub_pass_i,
+    output logic                                           mc_req_valid_o,
+    output lve_mc_req_t                                    mc_req_o,
+    input  logic                                           mc_rsp_valid_i,
+    input  lve_mc_rsp_t                                    mc_rsp_i,
+    input  logic                                           mc_busy_i,
+    input  logic                                           buf_locked_i,
+    output logic                                           buf_req_o,
+    output logic                                           buf_we_o,
+    output logic            [  BUF_ROW_W-1:0]              buf_addr_o,
+    output logic            [ BUF_DATA_W-1:0]              buf_wdata_o,
+    input  logic            [ BUF_DATA_W-1:0]              buf_rdata_i,
+    input  logic                                           sk_valid_i,
+    input  lve_sk_ev_t                                     sk_i,
+    input  logic                                           sk_pass_i,
+    input  logic                                           mc_selftest_done_i,
+    input  logic                                           mc_selftest_fail_i,
     output logic                                           irq_o,
     output logic                                           hold_o,
     output logic                                           kat_valid_o,
@@ -61,6 +77,8 @@ module lve_unit_regs
 );
 
   logic rst_n;
+  logic selftest_done;
+  logic selftest_fail;
 
   lve_reset_sync u_reset_sync (
       .clk_i (clk_i),
@@ -91,7 +109,9 @@ module lve_unit_regs
   end
 
   lve_apb_regs #(
-      .CFG(CFG)
+      .CFG     (CFG),
+      .mc_req_t(lve_mc_req_t),
+      .mc_rsp_t(lve_mc_rsp_t)
   ) u_apb_regs (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
@@ -106,8 +126,8 @@ module lve_unit_regs
       .pready_o       (pready_o),
       .pslverr_o      (pslverr_o),
       .ready_i        (ready_i),
-      .selftest_done_i(selftest_done_o),
-      .selftest_fail_i(selftest_fail_o),
+      .selftest_done_i(selftest_done),
+      .selftest_fail_i(selftest_fail),
       .zeroizing_i    (zeroizing_i),
       .frame_len_ds_o (frame_len_ds_o),
       .frame_len_us_o (frame_len_us_o),
@@ -130,6 +150,20 @@ module lve_unit_regs
       .ecc_valid_i    (ecc_valid_i),
       .ecc_i          (ecc),
       .scrub_pass_i   (scrub_pass_i),
+      .mc_req_valid_o (mc_req_valid_o),
+      .mc_req_o       (mc_req_o),
+      .mc_rsp_valid_i (mc_rsp_valid_i),
+      .mc_rsp_i       (mc_rsp_i),
+      .mc_busy_i      (mc_busy_i),
+      .buf_locked_i   (buf_locked_i),
+      .buf_req_o      (buf_req_o),
+      .buf_we_o       (buf_we_o),
+      .buf_addr_o     (buf_addr_o),
+      .buf_wdata_o    (buf_wdata_o),
+      .buf_rdata_i    (buf_rdata_i),
+      .sk_valid_i     (sk_valid_i),
+      .sk_i           (sk_i),
+      .sk_pass_i      (sk_pass_i),
       .irq_o          (irq_o)
   );
 
@@ -149,5 +183,9 @@ module lve_unit_regs
       .done_o     (selftest_done_o),
       .fail_o     (selftest_fail_o)
   );
+
+  // The register block sees both self-tests, as at the top.
+  assign selftest_done = selftest_done_o && mc_selftest_done_i;
+  assign selftest_fail = selftest_fail_o || mc_selftest_fail_i;
 
 endmodule
