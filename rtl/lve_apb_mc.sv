@@ -95,6 +95,9 @@ module lve_apb_mc
   // DECODE
   logic secure_only;
   logic mic_hit;
+  logic buf_setup;
+  logic buf_setup_q;  // the row was read in the setup phase
+  logic buf_write;
 
   always_comb begin
     read_data_o = '0;
@@ -165,8 +168,9 @@ module lve_apb_mc
 
   assign mic_hit = (paddr_i == ADDR_MIC0) || (paddr_i == ADDR_MIC1);
 
-  // A refused read returns zero, so the read data is dropped by the caller.
-  assign refused_o = hit_o && ((secure_only && !secure) || (buf_hit && locked)
+  // A buffer access whose setup phase found the buffer locked is refused too, because its
+  // row was never read. A refused read returns zero, so the caller drops the read data.
+  assign refused_o = hit_o && ((secure_only && !secure) || (buf_hit && (locked || !buf_setup_q))
                              || (pwrite_i && mic_hit && msg_busy_i));
 
   // ARGUMENT REGISTERS
@@ -252,15 +256,20 @@ module lve_apb_mc
   // MESSAGE BUFFER
   // The row is read in the setup phase and, for a write, written back merged in the access
   // phase, because the buffer has no write mask.
-  logic buf_setup;
-  logic buf_write;
-
   assign buf_setup   = psel_i && !penable_i && buf_hit && secure && !locked;
   assign buf_write   = write_ok_i && buf_hit;
   assign buf_req_o   = buf_setup || buf_write;
   assign buf_we_o    = buf_write;
   assign buf_addr_o  = paddr_i[10:3];
   assign buf_wdata_o = paddr_i[2] ? {buf_rdata_i[63:32], pwdata_i} : {pwdata_i, buf_rdata_i[31:0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_setup_q <= 1'b0;
+    end else begin
+      buf_setup_q <= buf_setup;
+    end
+  end
 
   // SESSION-KEY COUNTS
   // Events are registered on entry, as the key store events are.
