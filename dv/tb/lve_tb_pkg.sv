@@ -157,6 +157,11 @@ package lve_tb_pkg;
     SINK_HOLD
   } sink_e;
 
+  // ACCESS RULES
+  localparam int PROT_AUTO = -1;
+  localparam logic [2:0] PROT_SECURE_PRIVILEGED = 3'b001;
+  localparam int MC_TARGET_ADDR = 'h180;
+
   // LOGGING
   class lve_log;
     static int unsigned seed;
@@ -318,6 +323,18 @@ package lve_tb_pkg;
     pure virtual function void stop(string what);
     pure virtual function void completed(bit write, int address, int data, bit slverr);
 
+    // Secure privileged is PPROT[0] set and PPROT[1] clear. The driver gives it to the KEY
+    // writes, the CMD writes of opcodes 5 to 11 and every access from MC_TARGET up, and leaves
+    // every other access normal, non-secure being the test's own choice.
+    function logic [2:0] auto_prot(bit write, int address, int data);
+      if (address >= MC_TARGET_ADDR) return PROT_SECURE_PRIVILEGED;
+      if (write && address >= reg_addr("KEY0") && address <= reg_addr("KEY3"))
+        return PROT_SECURE_PRIVILEGED;
+      if (write && address == reg_addr("CMD") && data[3:0] >= 5 && data[3:0] <= 11)
+        return PROT_SECURE_PRIVILEGED;
+      return 3'b000;
+    endfunction
+
     task idle();
       vif.psel    <= 1'b0;
       vif.penable <= 1'b0;
@@ -328,8 +345,9 @@ package lve_tb_pkg;
       vif.pprot   <= '0;
     endtask
 
+    // A negative prot takes the driver's choice.
     task access(bit write, int address, int data, output int rdata, output bit slverr,
-                input logic [2:0] prot = 3'b000, input logic [3:0] strobe = 4'hF);
+                input int prot = PROT_AUTO, input logic [3:0] strobe = 4'hF);
       int wait_cycles = 0;
       vif.psel    <= 1'b1;
       vif.penable <= 1'b0;
@@ -337,7 +355,7 @@ package lve_tb_pkg;
       vif.paddr   <= 12'(address);
       vif.pwdata  <= write ? data : 32'(0);
       vif.pstrb   <= write ? strobe : 4'h0;
-      vif.pprot   <= prot;
+      vif.pprot   <= prot < 0 ? auto_prot(write, address, data) : 3'(prot);
       @(posedge vif.clk);
       vif.penable <= 1'b1;
       do begin
@@ -351,7 +369,7 @@ package lve_tb_pkg;
       completed(write, address, data, slverr);
     endtask
 
-    task write(int address, int data, input logic [2:0] prot = 3'b000);
+    task write(int address, int data, input int prot = PROT_AUTO);
       int rdata;
       bit slverr;
       access(1'b1, address, data, rdata, slverr, prot);
@@ -382,8 +400,7 @@ package lve_tb_pkg;
       end
       if (opcode == lve_reg("OP_KEY_LOAD")) begin
         for (int word = 0; word < 4; word++)
-          write(reg_addr($sformatf("KEY%0d", word)), lve_reg_key_word(key, word),
-                3'(lve_reg("KEY_PPROT")));
+          write(reg_addr($sformatf("KEY%0d", word)), lve_reg_key_word(key, word));
       end
     endtask
 

@@ -590,7 +590,7 @@ package lve_tb_tests_pkg;
       expect_command(lve_reg("OP_MODIFY"), 0, absent, 0, 0, lve_reg("RES_MISSING"), "modify absent");
       expect_command(lve_reg("OP_READ"), 0, absent, 0, 0, lve_reg("RES_MISSING"), "read absent");
       expect_command(lve_reg("OP_READ"), 0, port_id, 0, 0, lve_reg("RES_OK"), "read present");
-      expect_command(9, 0, port_id, 0, 0, lve_reg("RES_BAD_ARGUMENT"), "unknown opcode");
+      expect_command(12, 0, port_id, 0, 0, lve_reg("RES_BAD_ARGUMENT"), "unknown opcode");
       if (env.ports < MAX_PORTS)
         expect_command(lve_reg("OP_READ"), env.ports, port_id, 0, 0, lve_reg("RES_BAD_ARGUMENT"),
                        "port above CONFIG.ports");
