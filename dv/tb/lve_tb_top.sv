@@ -3,6 +3,7 @@ module lve_tb_top;
   import lve_pkg::*;
   import lve_tb_pkg::*;
   import lve_tb_tests_pkg::*;
+  import lve_tb_mc_pkg::*;
 
 `ifdef LVE_CFG_SMOKE
   localparam lve_cfg_t CFG = LVE_CFG_SMOKE;
@@ -210,6 +211,44 @@ module lve_tb_top;
 `undef LVE_TB_CHECK_ROW
 `endif
 
+  // SESSION-KEY STORE BACKDOOR
+  // Row port * ONUs + ONU of the store's RAM, inverted at the falling edge like a key store row.
+  // Up to 4,096 bits the RAM is flops, and above it macros of 256 rows and 64 stored bits. The
+  // file list of a build whose RTL holds the store defines LVE_TB_SK_BACKDOOR, and a test that
+  // needs the backdoor stops without it.
+  localparam int unsigned SK_ROWS = P * CFG.onus;
+
+  initial lve_sk_door::onus = CFG.onus;
+
+`ifdef LVE_TB_SK_BACKDOOR
+`ifdef LVE_CFG_ONU
+`define LVE_TB_SK_RAM dut.u_top.u_mc_unit.u_sk_store.u_ram
+`elsif LVE_CFG_25G
+`define LVE_TB_SK_RAM dut.u_top.u_mc_unit.u_sk_store.u_ram
+`else
+`define LVE_TB_SK_RAM dut.u_mc_unit.u_sk_store.u_ram
+`endif
+  initial lve_sk_door::present = 1'b1;
+
+  if (SK_ROWS * 144 <= 4096) begin : g_sk_flops
+    always @(negedge clk)
+      if (lve_sk_door::request)
+        `LVE_TB_SK_RAM.g_flops.mem_q[lve_sk_door::row] =
+            `LVE_TB_SK_RAM.g_flops.mem_q[lve_sk_door::row] ^ lve_sk_door::mask[143:0];
+  end else begin : g_sk_macros
+    for (genvar tile = 0; tile < (SK_ROWS + 255) / 256; tile++) begin : g_tile
+      for (genvar column = 0; column < 3; column++) begin : g_column
+        always @(negedge clk)
+          if (lve_sk_door::request && lve_sk_door::row / 256 == tile)
+            `LVE_TB_SK_RAM.g_macros.g_rows[tile].g_columns[column].u_macro.mem[lve_sk_door::row % 256] =
+                `LVE_TB_SK_RAM.g_macros.g_rows[tile].g_columns[column].u_macro.mem[lve_sk_door::row % 256]
+                ^ lve_sk_door::mask[64*column+:64];
+      end
+    end
+  end
+`undef LVE_TB_SK_RAM
+`endif
+
   // TEST
   initial begin
     string           name;
@@ -245,6 +284,7 @@ module lve_tb_top;
     env.backdoor = 1'b0;
 `endif
     test = lve_test_factory(name, env);
+    if (test == null) test = lve_mc_test_factory(name, env);
     if (test == null) $fatal(1, "unknown test %s", name);
     if ($value$plusargs("CYCLES=%d", cycles)) test.cycles = cycles;
     void'($value$plusargs("TRACE=%d", env.scoreboard.trace_pd));

@@ -44,15 +44,26 @@ TB_SEEDS_bcast_rekeys := 1 2
 TB_SEEDS_max_frame := 1
 TB_SEEDS_rx_dense := 1
 TB_SEEDS_merge_worst := 1
+TB_SEEDS_mc_keys := 1
+TB_SEEDS_mc_mic := 1
+TB_SEEDS_mc_access := 1
+TB_SEEDS_mc_zeroize := 1
+TB_SEEDS_mc_reset := 1
+TB_SEEDS_mc_ecc := 1
+TB_SEEDS_mc_timing := 1
+
+# Key derivation and message integrity run on every build.
+TB_MC_TESTS := mc_keys mc_mic mc_access mc_zeroize mc_reset mc_ecc mc_timing
 
 # The ONU build runs the tests whose rules apply to it, at the same seeds.
 TB_ONU_TESTS := smoke random latency backpressure errors reset load recovery contract lost_mark \
-	us_drop bursts ecc_flips ecc_poison bcast_rekeys max_frame rx_dense
+	us_drop bursts ecc_flips ecc_poison bcast_rekeys max_frame rx_dense $(TB_MC_TESTS)
 
 # The 25G build is an OLT and runs every top-level test.
 TB_25G_TESTS := smoke random latency backpressure errors reset load recovery hold_short commands \
 	throughput contract lost_mark us_drop table_full bursts ecc_flips ecc_poison ecc_zeroize \
-	ecc_repair ecc_idle_load ecc_scrub_rate bcast_rekeys max_frame rx_dense merge_worst
+	ecc_repair ecc_idle_load ecc_scrub_rate bcast_rekeys max_frame rx_dense merge_worst \
+	$(TB_MC_TESTS)
 
 .PHONY: test-model test-top test-top-smoke test-top-random test-top-layout test-top-latency \
 	test-top-backpressure test-top-errors test-top-reset test-top-load test-top-hold_short \
@@ -62,7 +73,9 @@ TB_25G_TESTS := smoke random latency backpressure errors reset load recovery hol
 	recovery ecc_long test-top-bcast_rekeys test-top-onu $(addprefix test-onu-,$(TB_ONU_TESTS)) \
 	load-onu recovery-onu test-top-max_frame test-top-rx_dense test-top-merge_worst \
 	test-top-layout-max_frame test-top-smoke-max_frame test-top-25g \
-	$(addprefix test-25g-,$(TB_25G_TESTS)) load-25g recovery-25g coverage-25g
+	$(addprefix test-25g-,$(TB_25G_TESTS)) load-25g recovery-25g coverage-25g \
+	$(addprefix test-top-,$(TB_MC_TESTS)) $(addprefix test-top-smoke-,$(TB_MC_TESTS)) \
+	$(addprefix test-top-layout-,$(TB_MC_TESTS)) test-top-mc
 
 # MODEL
 $(TB_MODEL): $(TB_MODEL_SRCS) $(TB_MODEL_HEADERS)
@@ -143,13 +156,13 @@ top_smoke_errors_SIM_ONLY := yes
 TB_COVERAGE_DIR := $(BUILD)/coverage/top
 TB_COVERAGE_PLUSARGS := +CYCLES=20000
 TB_COVERAGE_smoke := smoke random errors reset backpressure latency load contract lost_mark recovery \
-	us_drop table_full bursts ecc_flips ecc_poison bcast_rekeys max_frame
+	us_drop table_full bursts ecc_flips ecc_poison bcast_rekeys max_frame $(TB_MC_TESTS)
 TB_COVERAGE_layout := random latency backpressure errors reset load hold_short commands throughput \
 	contract lost_mark recovery us_drop bursts ecc_flips ecc_poison ecc_zeroize ecc_repair \
-	ecc_idle_load ecc_scrub_rate bcast_rekeys max_frame rx_dense merge_worst
+	ecc_idle_load ecc_scrub_rate bcast_rekeys max_frame rx_dense merge_worst $(TB_MC_TESTS)
 TB_COVERAGE_onu := $(TB_ONU_TESTS)
 TB_COVERAGE_25g := random errors us_drop bcast_rekeys bursts backpressure ecc_flips load reset latency \
-	throughput max_frame rx_dense merge_worst lost_mark
+	throughput max_frame rx_dense merge_worst lost_mark mc_keys mc_mic
 
 TB_COVERAGE_OPTIONS_25g := dv/tb/coverage_25g.vlt
 
@@ -289,6 +302,23 @@ test-top-rx_dense: $(call TB_DEPS,default)
 test-top-merge_worst: $(call TB_DEPS,default)
 	$(call TB_RUN,default,merge_worst,$(TB_SEEDS_merge_worst))
 
+# KEY DERIVATION AND MESSAGE INTEGRITY
+# test-top-NAME runs on the default build, test-top-smoke-NAME and
+# test-top-layout-NAME on the smoke and layout builds.
+define TB_MC_TARGET
+test-top-$(1): $$(call TB_DEPS,default)
+	$$(call TB_RUN,default,$(1),$$(TB_SEEDS_$(1)))
+
+test-top-smoke-$(1): $$(call TB_DEPS,smoke)
+	$$(call TB_RUN,smoke,$(1),$$(TB_SEEDS_$(1)))
+
+test-top-layout-$(1): $$(call TB_DEPS,layout)
+	$$(call TB_RUN,layout,$(1),$$(TB_SEEDS_$(1)))
+endef
+$(foreach test,$(TB_MC_TESTS),$(eval $(call TB_MC_TARGET,$(test))))
+
+test-top-mc: $(foreach build,top top-smoke top-layout,$(addprefix test-$(build)-,$(TB_MC_TESTS)))
+
 # ONU BUILD
 # test-onu-NAME runs one test on the ONU build. The load run is short here,
 # as on the OLT, and reset needs the random start state, as on the OLT.
@@ -356,6 +386,8 @@ TB_EXPECTED_RESULTS := $(TB_BUILD)/results/model-check.result \
 	$(call TB_RESULT,layout,max_frame,$(TB_SEEDS_max_frame)) \
 	$(call TB_RESULT,default,rx_dense,$(TB_SEEDS_rx_dense)) \
 	$(call TB_RESULT,default,merge_worst,$(TB_SEEDS_merge_worst)) \
+	$(foreach build,default smoke layout,$(foreach test,$(TB_MC_TESTS), \
+	  $(call TB_RESULT,$(build),$(test),$(TB_SEEDS_$(test))))) \
 	$(foreach test,$(TB_ONU_TESTS),$(call TB_RESULT,onu,$(test),$(TB_SEEDS_$(test))))
 
 test-top: test-model test-top-smoke test-top-random test-top-layout test-top-latency \
@@ -364,7 +396,7 @@ test-top: test-model test-top-smoke test-top-random test-top-layout test-top-lat
 	test-top-table_full test-top-bursts test-top-ecc_flips test-top-ecc_poison \
 	test-top-ecc_zeroize test-top-ecc_repair test-top-ecc_idle_load test-top-ecc_scrub_rate \
 	test-top-bcast_rekeys test-top-max_frame test-top-smoke-max_frame test-top-layout-max_frame \
-	test-top-rx_dense test-top-merge_worst test-top-onu
+	test-top-rx_dense test-top-merge_worst test-top-mc test-top-onu
 
 # LONG RUNS, OUTSIDE CI
 # All run in Verilator unless TB_TOOL is given (TB_TOOL=sim for the
