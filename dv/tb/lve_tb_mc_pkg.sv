@@ -570,7 +570,8 @@ package lve_tb_mc_pkg;
     endtask
 
     // A derive CMD write during a zeroize ends with PSLVERR, so the refusal zeroizing cannot
-    // be reached through a derive.
+    // be reached through a derive. The ONU build's zeroize may end before the second write, and
+    // then the derive runs and finds no session key.
     task during_zeroize(int port);
       int value, status, expected, read_word;
       bit slverr;
@@ -582,9 +583,12 @@ package lve_tb_mc_pkg;
       env.apb.access(1'b1, reg_addr("CMD"), lve_reg_cmd(OP_ZEROIZE, port), value, slverr);
       lve_log::check(!slverr, "zeroize CMD write", "OKAY", "PSLVERR");
       env.apb.access(1'b1, reg_addr("CMD"), lve_reg_cmd(OP_DERIVE, port), value, slverr);
-      lve_log::check(slverr, "derive CMD write during a zeroize", "PSLVERR", "OKAY");
+      if (onus > 1 || slverr)
+        lve_log::check(slverr, "derive CMD write during a zeroize", "PSLVERR", "OKAY");
       do env.apb.read(reg_addr("CMD_STATUS"), status); while (status & 1);
-      lve_log::check_value("zeroize result", expected, (status >> 8) & 'h1F);
+      if (slverr) lve_log::check_value("zeroize result", expected, (status >> 8) & 'h1F);
+      else lve_log::check_value("derive after a short zeroize", int'(RES_NO_SESSION),
+                                (status >> 8) & 'h1F);
       env.command_done_seen = 1'b1;
       for (int onu = 0; onu < onus; onu++) sk_state.delete(row_index(port, onu));
       env.gate[port] = 1'b0;
@@ -1022,11 +1026,23 @@ package lve_tb_mc_pkg;
 
     virtual task body();
       int port, onu, other, result;
-      int delays[$] = '{1, 2, 40, $urandom_range(2500, 100)};
+      int delays[$];
+      bit [7:0] message[$];
+      longint unsigned span;
       bring_up($urandom_range(255));
       traffic_up();
       port = $urandom_range(env.ports - 1);
       onu = $urandom_range(env.onus_used - 1);
+
+      // the time of a 2,048-byte MIC, so that every zeroize lands inside one
+      lock();
+      sk_load(port, onu, random_key());
+      random_message(MSG_BYTES, message);
+      write_message(message);
+      mic(1'b0, port, onu, 1, message, 1'b1, '0, result, -1, 1'b0, int'(RES_OK));
+      span = last_cycles;
+      unlock();
+      delays = '{1, 2, int'(span / 3), int'(span * 3 / 4)};
 
       // under traffic
       lock();
@@ -1127,7 +1143,7 @@ package lve_tb_mc_pkg;
       end
       reset_during(OP_DERIVE, $urandom_range(40, 2), rows);
       foreach (rows[index]) sk_load(rows[index] / onus, rows[index] % onus, random_key());
-      reset_during(OP_MIC_GEN, $urandom_range(2000, 2), rows);
+      reset_during(OP_MIC_GEN, $urandom_range(600, 2), rows);
       for (int port = 0; port < env.ports; port++) env.provision(port);
       check_irq(0);
       finish();
@@ -1314,7 +1330,7 @@ package lve_tb_mc_pkg;
         for (int onu = 0; onu < env.onus_used; onu++) sk_load(port, onu, random_key());
       measure("fragment path idle");
       env.frame_cycles = 900;
-      set_framers(PACE_FULL, 200, 1500, 60, 0);
+      set_framers(PACE_FULL, 1, 300, 30, 10);
       set_sinks(SINK_READY, 100);
       fork
         watch_keys();
