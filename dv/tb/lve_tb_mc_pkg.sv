@@ -13,6 +13,15 @@ package lve_tb_mc_pkg;
                                                    input int length,
                                                    input byte unsigned message[MSG_BYTES],
                                                    output int unsigned mic[2]);
+  import "DPI-C" function void lve_model_mic_abort();
+  import "DPI-C" function void lve_model_sk_flip(input int row, input int position);
+  import "DPI-C" function void lve_model_sk_settle();
+  import "DPI-C" function void lve_model_sk_counts(output int unsigned corrected_min,
+                                                   output int unsigned corrected_max,
+                                                   output int unsigned uncorrectable_min,
+                                                   output int unsigned uncorrectable_max);
+  import "DPI-C" function int lve_model_sk_last_ok(input int unsigned value);
+  import "DPI-C" function int lve_model_mic_irq();
 
   // MANAGEMENT REGISTERS
   localparam int MC_TARGET = 'h180;
@@ -275,6 +284,17 @@ package lve_tb_mc_pkg;
       last_cycles = cycles;
     endtask
 
+    // The model runs a command of opcodes 8 to 11 on the arguments it has seen written. The
+    // testbench's own prediction must agree with it.
+    function int model_command(int opcode, int own, string what);
+      int read_word;
+      int expected = lve_model_command(opcode, 0, 0, 0, '0, 0, read_word);
+      if (own >= 0)
+        lve_log::check(expected == own, {"model and testbench on ", what}, $sformatf("%0d", own),
+                       $sformatf("model %0d", expected));
+      return expected;
+    endfunction
+
     task expect_result(int opcode, int expected, int result, string what);
       last_result = result;
       lve_log::check(result == expected, what, $sformatf("result %0d", expected),
@@ -289,7 +309,8 @@ package lve_tb_mc_pkg;
       bit bad = argument_bad(port, onu, bcast) || write_mask != 4'hF;
       set_target(port, onu, bcast, $urandom_range(1));
       write_keys(key, write_mask);
-      expected = bad ? int'(RES_BAD_ARG) : int'(RES_OK);
+      expected = model_command(OP_SK_LOAD, bad ? int'(RES_BAD_ARG) : int'(RES_OK),
+                               "a session-key load");
       issue(OP_SK_LOAD, port, result, cycles);
       expect_result(OP_SK_LOAD, expected, result,
                     $sformatf("session-key load of port %0d ONU %0d%s, keys %b", port, onu,
@@ -318,11 +339,11 @@ package lve_tb_mc_pkg;
       endcase
     endfunction
 
-    // Key derive. A derive that reads its session key is a key load of Kd for the model. The
-    // port's traffic pauses around it as around every key load.
+    // Key derive. The model judges the key load of Kd, and the shadow the session key before
+    // it. The port's traffic pauses around it as around every key load.
     task derive(int port, int onu, int slot, bit [119:0] context_bytes, output int result,
                 input bit bcast = 1'b0, input int must = -1, input bit pause = 1'b1);
-      int expected, read_word;
+      int expected, own;
       longint unsigned cycles;
       set_target(port, onu, bcast, slot);
       set_context(context_bytes);
@@ -330,11 +351,14 @@ package lve_tb_mc_pkg;
         env.gate[port] = 1'b1;
         if (env.traffic_on) wait_cycles(20);
       end
-      expected = session_result(port, onu, bcast);
-      if (expected == int'(RES_OK))
-        expected = lve_model_command(OP_KEY_LOAD, port, 0, lve_reg_entry(onu, 0, 0, slot),
-                                     derive_key(sk_key[row_index(port, onu)], context_bytes), 0,
-                                     read_word);
+      own = session_result(port, onu, bcast);
+      if (own == int'(RES_OK)) void'(derive_key(sk_key[row_index(port, onu)], context_bytes));
+      expected = model_command(OP_DERIVE, own == int'(RES_OK) ? -1 : own, "a derive");
+      if (own == int'(RES_OK))
+        lve_log::check(expected inside {int'(RES_OK), int'(RES_ZEROIZING), int'(RES_KEY_IN_USE),
+                                        int'(RES_KEY_PENDING), int'(RES_KEY_GRACE)},
+                       "model result of a derive with a session key", "a key load's result",
+                       $sformatf("%0d", expected));
       issue(OP_DERIVE, port, result, cycles);
       env.gate[port] = 1'b0;
       expect_result(OP_DERIVE, expected, result,
@@ -350,7 +374,8 @@ package lve_tb_mc_pkg;
     task mic(bit check, int port, int onu, int dir, bit [7:0] message[$], bit mic8,
              bit [63:0] given, output int result, input int length = -1, input bit bcast = 1'b0,
              input int must = -1);
-      int expected, value;
+      int expected, own, value;
+      int unsigned model_value;
       longint unsigned cycles;
       bit [63:0] expected_mic = '0;
       bit [63:0] previous;
@@ -365,16 +390,25 @@ package lve_tb_mc_pkg;
       previous[63:32] = value;
       env.apb.read(MIC1, value);
       previous[31:0] = value;
-      expected = session_result(port, onu, bcast, length > MSG_BYTES);
-      if (expected == int'(RES_OK)) begin
+      own = session_result(port, onu, bcast, length > MSG_BYTES);
+      if (own == int'(RES_OK)) begin
         bit [7:0] used[$];
         for (int at = 0; at < length; at++) used.push_back(at < message.size() ? message[at] : 8'h0);
         expected_mic = mic_value(sk_key[row_index(port, onu)], dir, used, mic8);
         if (check && (given[63:32] != expected_mic[63:32] ||
                       (mic8 && given[31:0] != expected_mic[31:0]))) begin
-          expected = int'(RES_MIC_MISMATCH);
+          own = int'(RES_MIC_MISMATCH);
           if (mic_fails != '1) mic_fails++;
         end
+      end
+      expected = model_command(check ? OP_MIC_CHECK : OP_MIC_GEN, own, "a MIC command");
+      if (!check && expected == int'(RES_OK)) begin
+        void'(lve_model_read(MIC0, model_value));
+        lve_log::check_value("MIC0 of the model against the testbench", expected_mic[63:32],
+                             model_value);
+        void'(lve_model_read(MIC1, model_value));
+        lve_log::check_value("MIC1 of the model against the testbench", expected_mic[31:0],
+                             model_value);
       end
       issue(check ? OP_MIC_CHECK : OP_MIC_GEN, port, result, cycles);
       expect_result(check ? OP_MIC_CHECK : OP_MIC_GEN, expected, result,
@@ -393,7 +427,9 @@ package lve_tb_mc_pkg;
       else
         lve_log::check_value("MIC0:MIC1 after a MIC check or a refused generate", previous, last_mic);
       env.apb.read(MIC_FAILS, value);
-      lve_log::check_value("MIC_FAILS", mic_fails, value);
+      void'(lve_model_read(MIC_FAILS, model_value));
+      lve_log::check_value("MIC_FAILS", model_value, value);
+      lve_log::check_value("MIC_FAILS of the model against the testbench", mic_fails, model_value);
     endtask
 
     // Generate, then check the same message with the MIC it gave.
@@ -443,6 +479,7 @@ package lve_tb_mc_pkg;
       @(negedge env.ctl.clk);
       @(posedge env.ctl.clk);
       lve_sk_door::request = 1'b0;
+      foreach (positions[index]) lve_model_sk_flip(row, positions[index]);
     endtask
 
     function int sk_position(int half);
@@ -468,17 +505,28 @@ package lve_tb_mc_pkg;
       lve_log::check(32'(passes - start) >= 2, "SK_PASSES at a settle point",
                      $sformatf("two more within %0d cycles", 3 * rows * spacing + 2000), "fewer");
       foreach (sk_state[row]) sk_read(row);
+      lve_model_sk_settle();
     endtask
 
     // SK_LAST must name a counted row, with the halves and kind of its event.
+    // The counts lie within the model's bounds, which are exact here, and equal the shadow's.
     task check_sk_counts(int row = -1, int halves = 0, bit uncorrectable = 1'b0, int source = -1);
       int value;
+      int unsigned corrected_min, corrected_max, uncorrectable_min, uncorrectable_max;
+      lve_model_sk_counts(corrected_min, corrected_max, uncorrectable_min, uncorrectable_max);
       env.apb.read(SK_CORR, value);
-      lve_log::check_value("SK_CORR", sk_corrected, value);
+      lve_log::check(value >= corrected_min && value <= corrected_max, "SK_CORR",
+                     $sformatf("%0d to %0d", corrected_min, corrected_max), $sformatf("%0d", value));
+      lve_log::check_value("SK_CORR against the testbench", sk_corrected, value);
       env.apb.read(SK_UNCORR, value);
-      lve_log::check_value("SK_UNCORR", sk_poisoned, value);
-      if (row < 0) return;
+      lve_log::check(value >= uncorrectable_min && value <= uncorrectable_max, "SK_UNCORR",
+                     $sformatf("%0d to %0d", uncorrectable_min, uncorrectable_max),
+                     $sformatf("%0d", value));
+      lve_log::check_value("SK_UNCORR against the testbench", sk_poisoned, value);
       env.apb.read(SK_LAST, value);
+      lve_log::check(lve_model_sk_last_ok(value) != 0, "SK_LAST", "an event the model allows",
+                     $sformatf("0x%08h", value));
+      if (row < 0) return;
       lve_log::check_value("SK_LAST row", row, value & 'h3FF);
       lve_log::check_value("SK_LAST halves", halves, (value >> 10) & 3);
       lve_log::check_value("SK_LAST uncorrectable", uncorrectable, (value >> 12) & 1);
@@ -489,8 +537,12 @@ package lve_tb_mc_pkg;
     // The bits of IRQ_STATUS that this feature sets, then cleared, so that the final check of
     // the interrupt state sees the fragment path alone.
     task check_irq(int must, int may = 0);
-      int value;
+      int value, allowed;
       int bits = IRQ_SK_CORRECTED | IRQ_SK_POISONED | IRQ_MIC_MISMATCH;
+      int model_must = lve_model_ecc_irq(allowed) & (IRQ_SK_CORRECTED | IRQ_SK_POISONED);
+      if (lve_model_mic_irq()) model_must |= IRQ_MIC_MISMATCH;
+      lve_log::check_value("IRQ_STATUS bits 14 to 16 of the model against the testbench", must,
+                           model_must);
       env.apb.read(reg_addr("IRQ_STATUS"), value);
       lve_log::check((value & must) == must && (value & bits & ~(must | may)) == 0,
                      "IRQ_STATUS bits 14 to 16", $sformatf("0x%0h, at most 0x%0h", must, must | may),
@@ -587,7 +639,8 @@ package lve_tb_mc_pkg;
         lve_log::check(slverr, "derive CMD write during a zeroize", "PSLVERR", "OKAY");
       do env.apb.read(reg_addr("CMD_STATUS"), status); while (status & 1);
       if (slverr) lve_log::check_value("zeroize result", expected, (status >> 8) & 'h1F);
-      else lve_log::check_value("derive after a short zeroize", int'(RES_NO_SESSION),
+      else lve_log::check_value("derive after a short zeroize",
+                                model_command(OP_DERIVE, int'(RES_NO_SESSION), "a derive"),
                                 (status >> 8) & 'h1F);
       env.command_done_seen = 1'b1;
       for (int onu = 0; onu < onus; onu++) sk_state.delete(row_index(port, onu));
@@ -689,7 +742,7 @@ package lve_tb_mc_pkg;
     task busy_accesses(int port, int onu);
       bit [7:0] message[$];
       bit [63:0] given = {$urandom(), $urandom()};
-      int value, status, word, expected_word;
+      int value, status, word, expected_word, expected;
       bit slverr;
       random_message(MSG_BYTES, message);
       write_message(message);
@@ -699,6 +752,8 @@ package lve_tb_mc_pkg;
       env.apb.write(MIC1, given[31:0]);
       word = $urandom_range(MSG_WORDS - 1);
       expected_word = {message[4*word], message[4*word+1], message[4*word+2], message[4*word+3]};
+      expected = model_command(OP_MIC_CHECK, int'(RES_MIC_MISMATCH), "a MIC check with a wrong MIC");
+      mic_fails++;
       env.apb.access(1'b1, reg_addr("CMD"), lve_reg_cmd(OP_MIC_CHECK, 0), value, slverr);
       lve_log::check(!slverr, "MIC check CMD write", "accepted", "PSLVERR");
       env.apb.access(1'b0, MSG_BASE + 4 * word, 0, value, slverr);
@@ -714,8 +769,7 @@ package lve_tb_mc_pkg;
       lve_log::check(slverr, "MIC generate CMD write during a MIC command", "PSLVERR", "OKAY");
       do env.apb.read(reg_addr("CMD_STATUS"), status); while (status & 1);
       env.command_done_seen = 1'b1;
-      lve_log::check_value("MIC check with a wrong MIC", int'(RES_MIC_MISMATCH), (status >> 8) & 'h1F);
-      mic_fails++;
+      lve_log::check_value("MIC check with a wrong MIC", expected, (status >> 8) & 'h1F);
       env.apb.read(MSG_BASE + 4 * word, value);
       lve_log::check_value("buffer word after refused writes", expected_word, value);
       env.apb.read(MIC0, value);
@@ -910,9 +964,8 @@ package lve_tb_mc_pkg;
       end
       env.gate[port] = 1'b1;
       wait_cycles(20);
-      expected = lve_model_command(OP_KEY_LOAD, port, 0, lve_reg_entry(onu, 0, 0, slot),
-                                   derive_key(sk_key[row_index(port, onu)], context_bytes), 0,
-                                   read_word);
+      void'(derive_key(sk_key[row_index(port, onu)], context_bytes));
+      expected = model_command(OP_DERIVE, -1, "a derive");
       issue(OP_DERIVE, port, result, last_cycles);
       env.gate[port] = 1'b0;
       lve_log::check_value("derive after refused argument writes", expected, result);
@@ -994,10 +1047,12 @@ package lve_tb_mc_pkg;
       env.apb.write(MIC1, given[31:0]);
       env.gate[zeroize_port] = 1'b1;
       wait_cycles(20);
+      void'(model_command(check ? OP_MIC_CHECK : OP_MIC_GEN, -1, "a MIC command"));
       env.apb.access(1'b1, reg_addr("CMD"), lve_reg_cmd(check ? OP_MIC_CHECK : OP_MIC_GEN, 0), value,
                      slverr);
       lve_log::check(!slverr, "MIC CMD write", "accepted", "PSLVERR");
       wait_cycles(delay);
+      lve_model_mic_abort();
       expected = lve_model_command(OP_ZEROIZE, zeroize_port, 0, 0, '0, 0, read_word);
       env.apb.access(1'b1, reg_addr("CMD"), lve_reg_cmd(OP_ZEROIZE, zeroize_port), value, slverr);
       lve_log::check(!slverr, $sformatf("zeroize CMD write %0d cycles into a MIC %s", delay,
