@@ -14,6 +14,9 @@ package lve_tb_mc_pkg;
                                                    input byte unsigned message[MSG_BYTES],
                                                    output int unsigned mic[2]);
   import "DPI-C" function void lve_model_mic_abort();
+  import "DPI-C" function int lve_model_access(input int write, input int address,
+                                               input int unsigned data, input int prot,
+                                               output int unsigned read_value);
   import "DPI-C" function void lve_model_sk_flip(input int row, input int position);
   import "DPI-C" function void lve_model_sk_settle();
   import "DPI-C" function void lve_model_sk_counts(output int unsigned corrected_min,
@@ -821,6 +824,19 @@ package lve_tb_mc_pkg;
       super.new(env);
     endfunction
 
+    // One access that the rules refuse: the model must refuse it too, and the engine ends it with
+    // PSLVERR and reads zero.
+    task refused(bit write, int address, int data, logic [2:0] prot, string what);
+      int value;
+      int unsigned model_value;
+      bit slverr;
+      int model = lve_model_access(write, address, data, prot, model_value);
+      lve_log::check_value({"model PSLVERR on ", what}, 1, model);
+      env.apb.access(write, address, data, value, slverr, prot);
+      lve_log::check(slverr && value == 0, what, "PSLVERR, 0", $sformatf("%0d, 0x%08h", slverr,
+                                                                         value));
+    endtask
+
     // Every refused prot on every argument register, a buffer word and the key registers: a
     // write leaves the value, a read ends with PSLVERR and returns zero.
     task registers();
@@ -835,31 +851,32 @@ package lve_tb_mc_pkg;
         env.apb.write(addresses[index], $urandom());
         env.apb.read(addresses[index], kept);
         foreach (PROT_REFUSED[prot]) begin
-          env.apb.access(1'b1, addresses[index], ~kept, value, slverr, PROT_REFUSED[prot]);
-          lve_log::check(slverr, $sformatf("write of 0x%03h with PPROT %b", addresses[index],
-                                           PROT_REFUSED[prot]), "PSLVERR", "OKAY");
-          env.apb.access(1'b0, addresses[index], 0, value, slverr, PROT_REFUSED[prot]);
-          lve_log::check(slverr && value == 0, $sformatf("read of 0x%03h with PPROT %b",
-                                                         addresses[index], PROT_REFUSED[prot]),
-                         "PSLVERR, 0", $sformatf("%0d, 0x%08h", slverr, value));
+          refused(1'b1, addresses[index], ~kept, PROT_REFUSED[prot],
+                  $sformatf("write of 0x%03h with PPROT %b", addresses[index], PROT_REFUSED[prot]));
+          refused(1'b0, addresses[index], 0, PROT_REFUSED[prot],
+                  $sformatf("read of 0x%03h with PPROT %b", addresses[index], PROT_REFUSED[prot]));
         end
         env.apb.read(addresses[index], value);
         lve_log::check_value($sformatf("0x%03h after refused writes", addresses[index]), kept, value);
       end
       for (int word = 0; word < 4; word++)
-        foreach (PROT_REFUSED[prot]) begin
-          env.apb.access(1'b1, reg_addr($sformatf("KEY%0d", word)), $urandom(), value, slverr,
-                         PROT_REFUSED[prot]);
-          lve_log::check(slverr, $sformatf("KEY%0d write with PPROT %b", word, PROT_REFUSED[prot]),
-                         "PSLVERR", "OKAY");
-        end
+        foreach (PROT_REFUSED[prot])
+          refused(1'b1, reg_addr($sformatf("KEY%0d", word)), $urandom(), PROT_REFUSED[prot],
+                  $sformatf("KEY%0d write with PPROT %b", word, PROT_REFUSED[prot]));
 
       // the counters of the feature keep the rules of every other register
       foreach (PROT_REFUSED[prot])
         for (int address = MC_RESULT; address <= SK_PASSES; address += 4) begin
+          int unsigned model_value;
+          int model = lve_model_access(1'b0, address, 0, PROT_REFUSED[prot], model_value);
+          lve_log::check(model != 1, $sformatf("model on a read of 0x%03h with PPROT %b", address,
+                                               PROT_REFUSED[prot]), "OKAY", "PSLVERR");
           env.apb.access(1'b0, address, 0, value, slverr, PROT_REFUSED[prot]);
           lve_log::check(!slverr, $sformatf("read of 0x%03h with PPROT %b", address,
                                             PROT_REFUSED[prot]), "OKAY", "PSLVERR");
+          if (model == 0)
+            lve_log::check_value($sformatf("read of 0x%03h with PPROT %b", address,
+                                           PROT_REFUSED[prot]), model_value, value);
         end
     endtask
 
@@ -871,10 +888,8 @@ package lve_tb_mc_pkg;
       env.apb.read(MC_RESULT, result_before);
       for (int opcode = 5; opcode <= 11; opcode++)
         foreach (PROT_REFUSED[prot]) begin
-          env.apb.access(1'b1, reg_addr("CMD"), lve_reg_cmd(opcode, port), value, slverr,
-                         PROT_REFUSED[prot]);
-          lve_log::check(slverr, $sformatf("CMD write of opcode %0d with PPROT %b", opcode,
-                                           PROT_REFUSED[prot]), "PSLVERR", "OKAY");
+          refused(1'b1, reg_addr("CMD"), lve_reg_cmd(opcode, port), PROT_REFUSED[prot],
+                  $sformatf("CMD write of opcode %0d with PPROT %b", opcode, PROT_REFUSED[prot]));
           env.apb.read(reg_addr("CMD_STATUS"), value);
           lve_log::check_value($sformatf("CMD_STATUS after a refused opcode %0d", opcode),
                                status_before, value);
