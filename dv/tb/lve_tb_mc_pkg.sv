@@ -511,6 +511,36 @@ package lve_tb_mc_pkg;
       lve_model_sk_settle();
     endtask
 
+    // With no command in between, a pass takes exactly rows * max(N, 4) cycles. SK_PASSES is
+    // polled about every 11 cycles, so each edge is seen up to 11 cycles late.
+    task check_pass_time();
+      int start, passes;
+      longint unsigned rows = env.ports * onus;
+      longint unsigned spacing = env.scrub_interval < 4 ? 4 : env.scrub_interval;
+      longint unsigned expected = rows * spacing;
+      longint unsigned limit = lve_log::now() + 3 * expected + 1000;
+      longint unsigned edges[$];
+      env.apb.read(SK_PASSES, start);
+      while (edges.size() < 2 && lve_log::now() < limit) begin
+        wait_cycles(8);
+        env.apb.read(SK_PASSES, passes);
+        if (passes != start) begin
+          edges.push_back(lve_log::now());
+          start = passes;
+        end
+      end
+      lve_log::check(edges.size() == 2, "two SK_PASSES steps", $sformatf("within %0d cycles",
+                                                                         3 * expected + 1000),
+                     $sformatf("%0d", edges.size()));
+      if (edges.size() == 2) begin
+        longint unsigned measured = edges[1] - edges[0];
+        lve_log::check(measured + 12 >= expected && measured <= expected + 12,
+                       "session-key scrub pass", $sformatf("%0d cycles", expected),
+                       $sformatf("%0d cycles", measured));
+        lve_log::note($sformatf("session-key scrub pass of %0d rows: %0d cycles", rows, measured));
+      end
+    endtask
+
     // SK_LAST must name a counted row, with the halves and kind of its event.
     // The counts lie within the model's bounds, which are exact here, and equal the shadow's.
     task check_sk_counts(int row = -1, int halves = 0, bit uncorrectable = 1'b0, int source = -1);
@@ -1290,6 +1320,7 @@ package lve_tb_mc_pkg;
       ecc_control(1'b1, 4);
       sk_settle();
       check_sk_counts(rows[2], 3, 1'b0, 1);
+      check_pass_time();
       mic_on(rows[2], int'(RES_OK));
       begin
         int first = sk_position(0);
