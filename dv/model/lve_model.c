@@ -1699,7 +1699,9 @@ static void sk_event(int index, int uncorrectable, int source) {
   irq_may |= uncorrectable ? LVE_IRQ_ECC_POISONED : LVE_IRQ_ECC_CORRECTED;
 }
 
-/* After a write or a flip: the scrub may find the row's error at any later time. */
+/* After a write or a flip: the scrub may find the row's error at any later time. Its event is
+   recorded when the error state ends, or read from the row while it lasts, so that a state that
+   lasted no cycle is never a possible SK_LAST. */
 static void sk_enter(int index) {
   sk_row_t *row = &mc->rows[index];
   int outcome = sk_outcome(row);
@@ -1710,28 +1712,28 @@ static void sk_enter(int index) {
   } else if (outcome == ECC_CORRECTED) {
     row->pending = 1;
     row->epoch[0] = irq_epoch[0];
-    sk_event(index, 0, SK_SRC_SCRUB);
+    irq_may |= LVE_IRQ_ECC_CORRECTED;
   } else if (outcome == ECC_UNCORRECTABLE) {
     row->pending = 0;
     row->doomed = 1;
     row->epoch[1] = irq_epoch[1];
-    sk_event(index, 1, SK_SRC_SCRUB);
+    irq_may |= LVE_IRQ_ECC_POISONED;
   }
 }
 
-/* Before a rewrite or a flip: the scrub may already have counted the row's error. */
+/* Before a rewrite or a flip: the scrub may already have counted the row's error. Every command
+   on a doomed row ends with session key uncorrectable, whoever poisons it, so only the counts
+   are open and lve_model_ecc_ambiguous is left alone. */
 static void sk_leave(int index, int rewrite) {
   sk_row_t *row = &mc->rows[index];
 
   if (!sk_live(row)) return;
+  if (row->pending || row->doomed) sk_event(index, row->doomed, SK_SRC_SCRUB);
   if (row->pending) {
     mc->corrected_extra++;
     row->pending = 0;
   }
-  if (row->doomed && rewrite) {
-    mc->uncorrectable_lost++;
-    ambiguities++;
-  }
+  if (row->doomed && rewrite) mc->uncorrectable_lost++;
 }
 
 static void sk_write(int index, const uint8_t *key, const uint64_t *flips) {
@@ -1778,11 +1780,13 @@ static int sk_read(int index, uint8_t *key) {
   if (!row->valid) return RES_NO_SESSION;
   if (row->poisoned) return RES_SK_UNCORRECTABLE;
   if (row->doomed) {
+    sk_event(index, 1, SK_SRC_SCRUB);
     sk_event(index, 1, SK_SRC_COMMAND);
     sk_poison(index);
     return RES_SK_UNCORRECTABLE;
   }
   if (row->pending) {
+    sk_event(index, 0, SK_SRC_SCRUB);
     sk_event(index, 0, SK_SRC_COMMAND);
     sk_correct(index);
   }
@@ -1807,7 +1811,6 @@ void lve_model_sk_flip(int index, int bit) {
       row->doomed = 0;
     } else {
       /* the row stays doomed, but the engine may have poisoned it or may never do so */
-      ambiguities++;
       mc->uncorrectable_lost++;
     }
   }
@@ -1831,6 +1834,7 @@ void lve_model_sk_settle(void) {
   for (int index = 0; index < lve_model_sk_rows(); index++) {
     sk_row_t *row = &mc->rows[index];
     if (!sk_live(row)) continue;
+    if (row->pending || row->doomed) sk_event(index, row->doomed, SK_SRC_SCRUB);
     if (row->doomed) sk_poison(index);
     else if (row->pending) sk_correct(index);
   }
@@ -1862,7 +1866,12 @@ int lve_model_sk_last_ok(uint32_t value) {
   int uncorrectable = (value & SK_LAST_UNCORRECTABLE) != 0;
   int source = (int)((value >> SK_LAST_SOURCE_SHIFT) & 1u);
   if (index >= lve_model_sk_rows()) return 0;
-  return (mc->events[index][halves][uncorrectable] >> source) & 1;
+  if ((mc->events[index][halves][uncorrectable] >> source) & 1) return 1;
+
+  /* the scrub may find a lasting error state now */
+  const sk_row_t *row = &mc->rows[index];
+  return source == SK_SRC_SCRUB && sk_live(row) && (row->pending || row->doomed) &&
+         row->doomed == uncorrectable && sk_halves(row) == halves;
 }
 
 int lve_model_mic_irq(void) { return mc != NULL && mc->mic_irq; }
@@ -1896,6 +1905,18 @@ static int mc_command(int opcode) {
   int result;
   uint8_t session[16];
 
+  if (opcode == OP_MIC_GEN || opcode == OP_MIC_CHECK) {
+    mic_undo_t *undo = &mc->undo;
+    undo->row = target_bad() ? -1 : index;
+    if (undo->row >= 0) undo->saved = mc->rows[index];
+    undo->corrected = mc->corrected;
+    undo->uncorrectable = mc->uncorrectable;
+    undo->irq_must = irq_must;
+    memcpy(undo->mic, mc->mic, sizeof(undo->mic));
+    undo->mic_fails = mc->mic_fails;
+    undo->mic_irq = mc->mic_irq;
+  }
+
   if (target_bad()) {
     result = LVE_RES_BAD_ARGUMENT;
   } else if (opcode == OP_SK_LOAD) {
@@ -1920,16 +1941,6 @@ static int mc_command(int opcode) {
     result = LVE_RES_BAD_ARGUMENT;
   } else {
     uint32_t mic[2];
-    mic_undo_t *undo = &mc->undo;
-    undo->row = index;
-    undo->saved = mc->rows[index];
-    undo->corrected = mc->corrected;
-    undo->uncorrectable = mc->uncorrectable;
-    undo->irq_must = irq_must;
-    memcpy(undo->mic, mc->mic, sizeof(undo->mic));
-    undo->mic_fails = mc->mic_fails;
-    undo->mic_irq = mc->mic_irq;
-
     result = sk_read(index, session);
     if (result == LVE_RES_OK) {
       mic_bytes(session, MSG_DIR(mc->msg), length, mc->buffer, mic);

@@ -1904,6 +1904,16 @@ static void message_cases(void) {
   check(get(MC_RESULT) == (0x100u | RES_ABORTED), "MC_RESULT aborted by the call",
         0x100u | RES_ABORTED, get(MC_RESULT));
 
+  /* an abort of a refused MIC command changes only MC_RESULT */
+  check(run(OP_MIC_GEN, 0) == LVE_RES_OK, "generate kept", 0, 1);
+  mic0 = get(MIC(0));
+  mic1 = get(MIC(1));
+  put(MC_MSG, msg_word(2049, 0, 1));
+  check(run(OP_MIC_GEN, 0) == LVE_RES_BAD_ARGUMENT, "refused generate", LVE_RES_BAD_ARGUMENT, 0);
+  lve_model_mic_abort();
+  check(get(MIC(0)) == mic0 && get(MIC(1)) == mic1 && get(MIC_FAILS) == 2,
+        "abort of a refused command keeps the earlier MIC", mic0, get(MIC(0)));
+
   /* a session load while busy: a zeroize is refused */
   check(session_load(0, 7, session) == LVE_RES_OK, "session load", 0, 1);
   lve_model_set_busy(1);
@@ -2018,6 +2028,8 @@ static void session_ecc_cases(void) {
   outcome = lve_model_sk_row(2, &flips0, &flips1, &valid, &poisoned);
   check(outcome == 1 && flips0 == 1, "one flip corrected", 1, (uint64_t)outcome);
   check(counts_are(0, 1, 0, 0), "count not yet certain", 1, 0);
+  check(lve_model_sk_last_ok(sk_last(2, 1, 0, 1)), "SK_LAST scrub may come first", 1, 0);
+  check(!lve_model_sk_last_ok(sk_last(2, 1, 0, 0)), "SK_LAST no command read yet", 0, 1);
   must = lve_model_ecc_irq(&may);
   check(must == 0 && (may & (1 << 14)), "IRQ 14 may", 1 << 14, (uint64_t)may);
   put(MC_TARGET, target_word(0, 2, 0, 0));
@@ -2087,11 +2099,14 @@ static void session_ecc_cases(void) {
         "command after the scrub's poisoning", RES_SK_UNCORR, 0);
 
   /* rewrites before a read leave the count open */
+  int ambiguous = lve_model_ecc_ambiguous();
   check(session_load(0, 6, session) == LVE_RES_OK, "session load row 6", 0, 1);
   lve_model_sk_flip(6, 20);
   lve_model_sk_flip(6, 22);
   check(session_load(0, 6, session) == LVE_RES_OK, "reload the doomed row", 0, 1);
   check(counts_are(2, 2, 2, 3), "poisoning before the reload is free", 3, 0);
+  check(lve_model_ecc_ambiguous() == ambiguous, "session rows leave command results decided",
+        (uint64_t)ambiguous, (uint64_t)lve_model_ecc_ambiguous());
   lve_model_sk_flip(6, 7);
   check(run(LVE_OP_ZEROIZE, 0) == LVE_RES_OK, "zeroize", 0, 1);
   check(counts_are(2, 3, 2, 3), "correction before the zeroize is free", 3, 0);
@@ -2125,6 +2140,9 @@ static void session_ecc_cases(void) {
   check(lve_model_sk_row(128 + 3, &flips0, &flips1, &valid, &poisoned) == 1 &&
             counts_are(3, 5, 2, 3),
         "a double flip undone in the same cycle", 1, 0);
+  check(!lve_model_sk_last_ok(sk_last(128 + 3, 1, 1, 1)), "SK_LAST of a state that lasted no cycle",
+        0, 1);
+  check(lve_model_sk_last_ok(sk_last(128 + 3, 1, 0, 1)), "SK_LAST of the lasting state", 1, 0);
   put(MC_TARGET, target_word(1, 3, 0, 0));
   lve_model_sk_flip(128 + 3, 31);
   check(counts_are(3, 6, 2, 3), "a later flip may meet a repaired row", 6, 0);
