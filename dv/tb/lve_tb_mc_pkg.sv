@@ -282,7 +282,7 @@ package lve_tb_mc_pkg;
       env.command_done_seen = 1'b1;
       if (opcode >= OP_SK_LOAD) begin
         env.apb.read(MC_RESULT, value);
-        lve_log::check_value($sformatf("MC_RESULT after opcode %0d", opcode), 'h100 | result, value);
+        lve_log::check_value($sformatf("MC_RESULT after opcode %0d", opcode), 'h100 | result, unsigned'(value));
       end
       last_cycles = cycles;
     endtask
@@ -431,7 +431,7 @@ package lve_tb_mc_pkg;
         lve_log::check_value("MIC0:MIC1 after a MIC check or a refused generate", previous, last_mic);
       env.apb.read(MIC_FAILS, value);
       void'(lve_model_read(MIC_FAILS, model_value));
-      lve_log::check_value("MIC_FAILS", model_value, value);
+      lve_log::check_value("MIC_FAILS", model_value, unsigned'(value));
       lve_log::check_value("MIC_FAILS of the model against the testbench", mic_fails, model_value);
     endtask
 
@@ -550,12 +550,12 @@ package lve_tb_mc_pkg;
       env.apb.read(SK_CORR, value);
       lve_log::check(value >= corrected_min && value <= corrected_max, "SK_CORR",
                      $sformatf("%0d to %0d", corrected_min, corrected_max), $sformatf("%0d", value));
-      lve_log::check_value("SK_CORR against the testbench", sk_corrected, value);
+      lve_log::check_value("SK_CORR against the testbench", sk_corrected, unsigned'(value));
       env.apb.read(SK_UNCORR, value);
       lve_log::check(value >= uncorrectable_min && value <= uncorrectable_max, "SK_UNCORR",
                      $sformatf("%0d to %0d", uncorrectable_min, uncorrectable_max),
                      $sformatf("%0d", value));
-      lve_log::check_value("SK_UNCORR against the testbench", sk_poisoned, value);
+      lve_log::check_value("SK_UNCORR against the testbench", sk_poisoned, unsigned'(value));
       env.apb.read(SK_LAST, value);
       lve_log::check(lve_model_sk_last_ok(value) != 0, "SK_LAST", "an event the model allows",
                      $sformatf("0x%08h", value));
@@ -804,13 +804,13 @@ package lve_tb_mc_pkg;
       env.command_done_seen = 1'b1;
       lve_log::check_value("MIC check with a wrong MIC", expected, (status >> 8) & 'h1F);
       env.apb.read(MSG_BASE + 4 * word, value);
-      lve_log::check_value("buffer word after refused writes", expected_word, value);
+      lve_log::check_value("buffer word after refused writes", unsigned'(expected_word), unsigned'(value));
       env.apb.read(MIC0, value);
-      lve_log::check_value("MIC0 after a refused write", given[63:32], value);
+      lve_log::check_value("MIC0 after a refused write", given[63:32], unsigned'(value));
       env.apb.read(MIC1, value);
-      lve_log::check_value("MIC1 after a refused write", given[31:0], value);
+      lve_log::check_value("MIC1 after a refused write", given[31:0], unsigned'(value));
       env.apb.read(MIC_FAILS, value);
-      lve_log::check_value("MIC_FAILS", mic_fails, value);
+      lve_log::check_value("MIC_FAILS", mic_fails, unsigned'(value));
     endtask
 
     virtual task body();
@@ -887,7 +887,7 @@ package lve_tb_mc_pkg;
                   $sformatf("read of 0x%03h with PPROT %b", addresses[index], PROT_REFUSED[prot]));
         end
         env.apb.read(addresses[index], value);
-        lve_log::check_value($sformatf("0x%03h after refused writes", addresses[index]), kept, value);
+        lve_log::check_value($sformatf("0x%03h after refused writes", addresses[index]), unsigned'(kept), unsigned'(value));
       end
       for (int word = 0; word < 4; word++)
         foreach (PROT_REFUSED[prot])
@@ -906,7 +906,7 @@ package lve_tb_mc_pkg;
                                             PROT_REFUSED[prot]), "OKAY", "PSLVERR");
           if (model == 0)
             lve_log::check_value($sformatf("read of 0x%03h with PPROT %b", address,
-                                           PROT_REFUSED[prot]), model_value, value);
+                                           PROT_REFUSED[prot]), model_value, unsigned'(value));
         end
     endtask
 
@@ -922,10 +922,10 @@ package lve_tb_mc_pkg;
                   $sformatf("CMD write of opcode %0d with PPROT %b", opcode, PROT_REFUSED[prot]));
           env.apb.read(reg_addr("CMD_STATUS"), value);
           lve_log::check_value($sformatf("CMD_STATUS after a refused opcode %0d", opcode),
-                               status_before, value);
+                               status_before, unsigned'(value));
         end
       env.apb.read(MC_RESULT, value);
-      lve_log::check_value("MC_RESULT after refused CMD writes", result_before, value);
+      lve_log::check_value("MC_RESULT after refused CMD writes", result_before, unsigned'(value));
     endtask
 
     // Secure arguments, a refused rewrite of each, then the secure CMD write.
@@ -968,9 +968,9 @@ package lve_tb_mc_pkg;
       issue(OP_MIC_GEN, port, result, last_cycles);
       lve_log::check_value("MIC generate after refused argument writes", int'(RES_OK), result);
       env.apb.read(MIC0, value);
-      lve_log::check_value("MIC0 after refused argument writes", good[63:32], value);
+      lve_log::check_value("MIC0 after refused argument writes", good[63:32], unsigned'(value));
       env.apb.read(MIC1, value);
-      lve_log::check_value("MIC1 after refused argument writes", good[31:0], value);
+      lve_log::check_value("MIC1 after refused argument writes", good[31:0], unsigned'(value));
 
       // MIC0 and MIC1 before a check
       env.apb.write(MIC0, good[63:32]);
@@ -1107,13 +1107,13 @@ package lve_tb_mc_pkg;
       env.gate[zeroize_port] = 1'b0;
       lve_log::check_value("zeroize result after an abort", expected, (status >> 8) & 'h1F);
       env.apb.read(MC_RESULT, value);
-      lve_log::check_value("MC_RESULT after an abort", 'h100 | int'(RES_ABORTED), value);
+      lve_log::check_value("MC_RESULT after an abort", 'h100 | int'(RES_ABORTED), unsigned'(value));
       env.apb.read(MIC0, value);
-      lve_log::check_value("MIC0 after an abort", given[63:32], value);
+      lve_log::check_value("MIC0 after an abort", given[63:32], unsigned'(value));
       env.apb.read(MIC1, value);
-      lve_log::check_value("MIC1 after an abort", given[31:0], value);
+      lve_log::check_value("MIC1 after an abort", given[31:0], unsigned'(value));
       env.apb.read(MIC_FAILS, value);
-      lve_log::check_value("MIC_FAILS after an abort", mic_fails, value);
+      lve_log::check_value("MIC_FAILS after an abort", mic_fails, unsigned'(value));
       for (int row = 0; row < onus; row++) sk_state.delete(row_index(zeroize_port, row));
       reload(zeroize_port);
       mic(1'b0, zeroize_port, onu, 0, message, 1'b0, '0, result, 16, 1'b0, int'(RES_NO_SESSION));
@@ -1194,9 +1194,9 @@ package lve_tb_mc_pkg;
       env.apb.access(1'b1, MSG_BASE + 4 * word, 32'h5A5A_A5A5, value, slverr);
       lve_log::check(slverr, "buffer write while the buffer is cleared", "PSLVERR", "OKAY");
       env.apb.read(MC_TARGET, value);
-      lve_log::check_value("MC_TARGET after the reset", 0, value);
+      lve_log::check_value("MC_TARGET after the reset", 0, unsigned'(value));
       env.apb.read(MC_RESULT, value);
-      lve_log::check_value("MC_RESULT after the reset", 0, value);
+      lve_log::check_value("MC_RESULT after the reset", 0, unsigned'(value));
     endtask
 
     task reset_during(int opcode, int delay, int rows[$]);
@@ -1221,10 +1221,10 @@ package lve_tb_mc_pkg;
       env.wait_ready();
       env.configure(env.policy);
       env.apb.read(MSG_BASE + 4 * word, value);
-      lve_log::check_value("buffer word after the reset", 0, value);
+      lve_log::check_value("buffer word after the reset", 0, unsigned'(value));
       check_sk_counts();
       env.apb.read(MIC_FAILS, value);
-      lve_log::check_value("MIC_FAILS after the reset", 0, value);
+      lve_log::check_value("MIC_FAILS after the reset", 0, unsigned'(value));
       foreach (rows[index]) begin
         mic(1'b0, rows[index] / onus, rows[index] % onus, 0, message, 1'b0, '0, result, 0, 1'b0,
             int'(RES_NO_SESSION));

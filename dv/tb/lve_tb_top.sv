@@ -240,8 +240,8 @@ module lve_tb_top;
       for (genvar column = 0; column < 3; column++) begin : g_column
         always @(negedge clk)
           if (lve_sk_door::request && lve_sk_door::row / 256 == tile)
-            `LVE_TB_SK_RAM.g_macros.g_rows[tile].g_columns[column].u_macro.mem[lve_sk_door::row % 256] =
-                `LVE_TB_SK_RAM.g_macros.g_rows[tile].g_columns[column].u_macro.mem[lve_sk_door::row % 256]
+            `LVE_TB_SK_RAM.g_macros.g_rows[tile].g_columns[column].g_256x64.u_macro.mem[lve_sk_door::row % 256] =
+                `LVE_TB_SK_RAM.g_macros.g_rows[tile].g_columns[column].g_256x64.u_macro.mem[lve_sk_door::row % 256]
                 ^ lve_sk_door::mask[64*column+:64];
       end
     end

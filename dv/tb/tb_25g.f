@@ -1,3 +1,4 @@
++define+LVE_TB_SK_BACKDOOR
 +define+LVE_CFG_25G
 -F ../../rtl/lve.f
 -F ../../rtl/lve_macros_sim.f
