@@ -19,9 +19,11 @@ module lve_apb_mc
     output logic                  writable_o,
     output logic                  refused_o,       // secure only, or locked
     output logic [          31:0] read_data_o,
-    output req_t                  args_o,          // fields taken at a CMD write
+    output logic [ MC_PORT_W-1:0] port_o,          // MC_TARGET and MC_MSG, for the CMD checks
+    output logic [     ONU_W-1:0] onu_o,
     output logic                  bcast_o,
     output logic                  slot_o,
+    output logic [ MSG_LEN_W-1:0] length_o,
     input  logic                  mic_load_i,
     input  logic [     MIC_W-1:0] mic_i,
     input  logic                  mic_fail_i,
@@ -37,7 +39,15 @@ module lve_apb_mc
     input  lve_sk_ev_t            sk_i,
     input  logic                  sk_pass_i,
     output logic                  sk_corrected_o,
-    output logic                  sk_poisoned_o
+    output logic                  sk_poisoned_o,
+    input  logic                  start_i,         // a CMD write of opcode 7 to 11 is accepted
+    input  lve_cmd_op_e           start_op_i,
+    input  logic [ MC_PORT_W-1:0] start_port_i,
+    input  logic [     KEY_W-1:0] key_i,
+    input  lve_ecc_inject_t       inject_i,        // session arming of the start port
+    input  logic                  rsp_valid_i,
+    output logic                  req_valid_o,
+    output req_t                  req_o
 );
 
   // ADDRESS MAP
@@ -206,19 +216,11 @@ module lve_apb_mc
     end
   end
 
-  always_comb begin
-    args_o               = '0;
-    args_o.port          = target_port_q;
-    args_o.onu           = target_onu_q;
-    args_o.dir           = msg_dir_q;
-    args_o.length        = msg_length_q;
-    args_o.mic8          = msg_mic8_q;
-    args_o.context_bytes = context_q;
-    args_o.mic           = {mic0_q, mic1_q};
-  end
-
-  assign bcast_o = target_bcast_q;
-  assign slot_o  = target_slot_q;
+  assign port_o   = target_port_q;
+  assign onu_o    = target_onu_q;
+  assign bcast_o  = target_bcast_q;
+  assign slot_o   = target_slot_q;
+  assign length_o = msg_length_q;
 
   // MIC REGISTERS
   // A MIC generate and a MIC write never meet, because the write is refused while the command runs.
@@ -317,6 +319,59 @@ module lve_apb_mc
   assign sk_corrected_o = sk_valid_q && !sk_q.uncorrectable;
   assign sk_poisoned_o  = sk_valid_q && sk_q.uncorrectable;
 
+  // UNIT REQUEST
+  req_t start_req;
+  req_t req_q;
+  logic req_pending_q;
+
+  // Every field but those of the opcode stays zero.
+  always_comb begin
+    start_req = '0;
+    start_req.port = start_port_i;
+    start_req.onu = target_onu_q;
+    unique case (start_op_i)
+      CMD_SK_LOAD: begin
+        start_req.op = MC_SK_LOAD;
+        start_req.key = key_i;
+        start_req.inject = inject_i;
+      end
+      CMD_DERIVE: begin
+        start_req.op = MC_DERIVE;
+        start_req.context_bytes = context_q;
+      end
+      CMD_MIC_GEN, CMD_MIC_CHECK: begin
+        start_req.op = (start_op_i == CMD_MIC_GEN) ? MC_MIC_GEN : MC_MIC_CHECK;
+        start_req.dir = msg_dir_q;
+        start_req.length = msg_length_q;
+        start_req.mic8 = msg_mic8_q;
+        if (start_op_i == CMD_MIC_CHECK) start_req.mic = {mic0_q, mic1_q};
+      end
+      default: begin
+        start_req = '0;
+        start_req.op = MC_ZEROIZE;
+        start_req.port = start_port_i;
+      end
+    endcase
+  end
+
+  // A zeroize request waits out a MIC answer in its own cycle, so the unit never sees an
+  // abort of a command that has just ended. The request is emptied once sent.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_pending_q <= 1'b0;
+      req_q         <= '0;
+    end else if (start_i) begin
+      req_pending_q <= 1'b1;
+      req_q         <= start_req;
+    end else if (req_valid_o) begin
+      req_pending_q <= 1'b0;
+      req_q         <= '0;
+    end
+  end
+
+  assign req_valid_o = req_pending_q && !rsp_valid_i;
+  assign req_o       = req_q;
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   no_buffer_access_locked_a :
@@ -338,6 +393,13 @@ module lve_apb_mc
   mic_fails_saturate_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mic_fails_q == COUNT_MAX |=> mic_fails_q == COUNT_MAX);
+
+  request_emptied_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !req_pending_q |-> (req_q.key == '0) && (req_q.mic == '0) && (req_q.inject == '0));
+
+  start_not_pending_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !req_pending_q);
 
   sk_event_sane_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -163,8 +163,6 @@ module lve_apb_regs
   lve_result_e part_result_q;  // first result that was not ok, of the answers so far
   logic port_wait_q;  // a port owes the running command its answer
   logic unit_wait_q;  // the management unit owes it
-  logic mc_req_pending_q;
-  mc_req_t mc_req_q;
   logic [31:0] read_word_q;
   logic [STAT_W-1:0] cycles_q;
   logic [STAT_W-1:0] snap_cycles_q;
@@ -363,21 +361,26 @@ module lve_apb_regs
   logic start_abort;  // a zeroize that ends the running MIC command
   logic msg_busy;
   logic cmd_refused;
-  mc_req_t mc_args;
+  logic [MC_PORT_W-1:0] mc_port;
+  logic [ONU_W-1:0] mc_onu;
   logic mc_bcast;
   logic mc_slot;
+  logic [MSG_LEN_W-1:0] mc_length;
   logic mic_load;
   logic mic_fail;
   logic mc_result_valid;
   lve_result_e mc_result;
   logic sk_corrected;
   logic sk_poisoned;
+  logic mc_start;  // the CMD write sends the unit a request
+  lve_ecc_inject_t session_inject;
+  logic [KEY_W-1:0] key_words;
 
   assign start_op = lve_cmd_op_e'(pwdata_i[3:0]);
   assign start_message = (start_op == CMD_MIC_GEN) || (start_op == CMD_MIC_CHECK);
   assign start_mc = (start_op == CMD_SK_LOAD) || (start_op == CMD_DERIVE) || start_message;
   assign start_takes_key = (start_op == CMD_KEY_LOAD) || (start_op == CMD_SK_LOAD);
-  assign start_port = start_mc ? PORT_SEL_W'(mc_args.port) : pwdata_i[10:8];
+  assign start_port = start_mc ? PORT_SEL_W'(mc_port) : pwdata_i[10:8];
   assign start_names_onu = (start_op == CMD_CLS_INSERT) || (start_op == CMD_CLS_MODIFY)
                          || (start_op == CMD_KEY_LOAD) || (start_op == CMD_ANNOUNCE);
 
@@ -386,8 +389,8 @@ module lve_apb_regs
   assign start_bad = (32'(start_port) >= CFG.ports) || (start_op == CMD_NOP)
                    || (32'(start_op) > 32'(CMD_MIC_CHECK))
                    || (start_names_onu && !arg_bcast_q && (32'(arg_onu_q) >= CFG.onus))
-                   || (start_mc && (mc_bcast || (32'(mc_args.onu) >= CFG.onus)))
-                   || (start_message && (32'(mc_args.length) > MSG_BYTES))
+                   || (start_mc && (mc_bcast || (32'(mc_onu) >= CFG.onus)))
+                   || (start_message && (32'(mc_length) > MSG_BYTES))
                    || (start_takes_key && (key_written_q != '1));
 
   assign start_secure_only = (32'(start_op) >= 32'(CMD_KEY_LOAD))
@@ -436,9 +439,11 @@ module lve_apb_regs
       .writable_o    (mc_writable),
       .refused_o     (mc_refused),
       .read_data_o   (mc_read_data),
-      .args_o        (mc_args),
+      .port_o        (mc_port),
+      .onu_o         (mc_onu),
       .bcast_o       (mc_bcast),
       .slot_o        (mc_slot),
+      .length_o      (mc_length),
       .mic_load_i    (mic_load),
       .mic_i         (mc_rsp_i.mic),
       .mic_fail_i    (mic_fail),
@@ -454,7 +459,15 @@ module lve_apb_regs
       .sk_i          (sk_i),
       .sk_pass_i     (sk_pass_i),
       .sk_corrected_o(sk_corrected),
-      .sk_poisoned_o (sk_poisoned)
+      .sk_poisoned_o (sk_poisoned),
+      .start_i       (mc_start),
+      .start_op_i    (start_op),
+      .start_port_i  (MC_PORT_W'(start_port)),
+      .key_i         (key_words),
+      .inject_i      (session_inject),
+      .rsp_valid_i   (mc_rsp_valid_i),
+      .req_valid_o   (mc_req_valid_o),
+      .req_o         (mc_req_o)
   );
 
   // CONFIGURATION REGISTERS
@@ -576,11 +589,9 @@ module lve_apb_regs
   logic key_clear;
   lve_result_e end_result;
   lve_cmd_rsp_t rsp_selected;
-  lve_ecc_inject_t session_inject;
-  mc_req_t start_req;
-  logic [KEY_W-1:0] key_words;
 
   assign cmd_start = write_ok && cmd_hit;
+  assign mc_start  = cmd_start && !start_bad && (32'(start_op) >= 32'(CMD_ZEROIZE));
   assign key_words = {key_q[0], key_q[1], key_q[2], key_q[3]};
 
   always_comb begin
@@ -609,15 +620,17 @@ module lve_apb_regs
     if (unit_rsp && (end_result == RES_OK)) end_result = mc_rsp_i.result;
   end
 
-  assign cmd_end = (port_rsp || unit_rsp) && (port_rsp || !port_wait_q) && (unit_rsp || !unit_wait_q)
-                 && !derive_load;
+  assign cmd_end = (port_rsp || unit_rsp) && (port_rsp || !port_wait_q)
+                 && (unit_rsp || !unit_wait_q) && !derive_load;
   assign cmd_mc = (32'(cmd_op_q) >= 32'(CMD_SK_LOAD)) && (32'(cmd_op_q) <= 32'(CMD_MIC_CHECK));
 
   assign mic_load = unit_rsp && (cmd_op_q == CMD_MIC_GEN) && (mc_rsp_i.result == RES_OK);
-  assign mic_fail = unit_rsp && (cmd_op_q == CMD_MIC_CHECK) && (mc_rsp_i.result == RES_MIC_MISMATCH);
+  assign mic_fail = unit_rsp && (cmd_op_q == CMD_MIC_CHECK)
+                  && (mc_rsp_i.result == RES_MIC_MISMATCH);
   assign mc_result_valid = (cmd_end && cmd_mc) || (cmd_start && start_bad && start_mc)
                          || unit_rsp_aborted;
-  assign mc_result = unit_rsp_aborted ? RES_ABORTED : (cmd_start ? RES_BAD_ARG : end_result);
+  assign mc_result = unit_rsp_aborted ? RES_ABORTED
+                   : (cmd_start && start_bad) ? RES_BAD_ARG : end_result;
 
   // The key words are wiped when a key load or session-key load ends, whatever its result,
   // and the wipe wins over a key write in the same cycle. The key load of a derive leaves
@@ -625,7 +638,7 @@ module lve_apb_regs
   assign key_clear = (cmd_end && ((cmd_op_q == CMD_KEY_LOAD) || (cmd_op_q == CMD_SK_LOAD)))
                    || (cmd_start && start_bad && start_takes_key);
 
-  // UNIT REQUEST
+  // SESSION ARMING OF THE START PORT
   always_comb begin
     session_inject = '{
         armed: 1'b0,
@@ -640,35 +653,6 @@ module lve_apb_regs
     end
   end
 
-  always_comb begin
-    start_req = mc_args;
-    start_req.port = MC_PORT_W'(start_port);
-    start_req.key = '0;
-    start_req.inject = '0;
-    if (start_op != CMD_MIC_CHECK) start_req.mic = '0;
-    if (start_op != CMD_DERIVE) start_req.context_bytes = '0;
-    unique case (start_op)
-      CMD_SK_LOAD: begin
-        start_req.op = MC_SK_LOAD;
-        start_req.key = key_words;
-        start_req.inject = session_inject;
-      end
-      CMD_DERIVE: start_req.op = MC_DERIVE;
-      CMD_MIC_GEN: start_req.op = MC_MIC_GEN;
-      CMD_MIC_CHECK: start_req.op = MC_MIC_CHECK;
-      default: begin
-        start_req = '0;
-        start_req.op = MC_ZEROIZE;
-        start_req.port = MC_PORT_W'(start_port);
-      end
-    endcase
-  end
-
-  // A zeroize request waits out a MIC answer in its own cycle, so the unit never sees an
-  // abort of a command that has just ended.
-  assign mc_req_valid_o = mc_req_pending_q && !mc_rsp_valid_i;
-  assign mc_req_o = mc_req_q;
-
   // COMMAND STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -682,8 +666,6 @@ module lve_apb_regs
       part_result_q    <= RES_OK;
       port_wait_q      <= 1'b0;
       unit_wait_q      <= 1'b0;
-      mc_req_pending_q <= 1'b0;
-      mc_req_q         <= '0;
       read_word_q      <= '0;
     end else begin
       cmd_valid_q <= cmd_valid_q & ~cmd_ready_i;
@@ -720,11 +702,6 @@ module lve_apb_regs
         end
       end
 
-      if (mc_req_valid_o) begin
-        mc_req_pending_q <= 1'b0;
-        mc_req_q         <= '0;
-      end
-
       if (cmd_start) begin
         cmd_done_q    <= 1'b0;
         cmd_op_q      <= start_op;
@@ -737,14 +714,12 @@ module lve_apb_regs
           cmd_busy_q       <= 1'b1;
           port_wait_q      <= 32'(start_op) <= 32'(CMD_ZEROIZE);
           unit_wait_q      <= 32'(start_op) >= 32'(CMD_ZEROIZE);
-          mc_req_pending_q <= 32'(start_op) >= 32'(CMD_ZEROIZE);
-          mc_req_q         <= start_req;
           if (32'(start_op) <= 32'(CMD_ZEROIZE)) begin
             cmd_valid_q <= CFG.ports'(1) << start_port;
           end
           cmd_q.op      <= (start_op == CMD_DERIVE) ? CMD_KEY_LOAD : start_op;
           cmd_q.port_id <= arg_port_id_q;
-          cmd_q.onu     <= start_mc ? mc_args.onu : arg_onu_q;
+          cmd_q.onu     <= start_mc ? mc_onu : arg_onu_q;
           cmd_q.bcast   <= !start_mc && arg_bcast_q;
           cmd_q.encrypt <= arg_encrypt_q;
           cmd_q.slot    <= start_mc ? mc_slot : arg_slot_q;
@@ -968,7 +943,8 @@ module lve_apb_regs
       && ((mc_rsp_i.op == MC_MIC_GEN) || (mc_rsp_i.op == MC_MIC_CHECK)));
 
   aborted_leaves_mic_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) unit_rsp_aborted |-> !mic_load && !mic_fail);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    unit_rsp_aborted |-> !mic_load && !mic_fail);
 
   // The derived key lives only in the command register, and only while its load is out.
   command_key_private_a :
@@ -987,10 +963,6 @@ module lve_apb_regs
   key_words_cleared_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     key_clear |=> (key_words == '0) && (key_written_q == '0));
-
-  unit_key_cleared_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !mc_req_pending_q |-> (mc_req_q.key == '0) && (mc_req_q.mic == '0));
 
   inject_one_port_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(inject_armed_q));
