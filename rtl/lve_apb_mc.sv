@@ -74,11 +74,9 @@ module lve_apb_mc
   localparam logic [ECC_COUNT_W-1:0] COUNT_MAX = '1;
 
   // ACCESS
-  logic secure;
   logic buf_hit;
   logic locked;
 
-  assign secure  = secure_i;
   assign buf_hit = paddr_i[11] && (paddr_i[1:0] == 2'd0);
   assign locked  = buf_locked_i || msg_busy_i;
 
@@ -180,7 +178,7 @@ module lve_apb_mc
 
   // A buffer access whose setup phase found the buffer locked is refused too, because its
   // row was never read. A refused read returns zero, so the caller drops the read data.
-  assign refused_o = hit_o && ((secure_only && !secure) || (buf_hit && (locked || !buf_setup_q))
+  assign refused_o = hit_o && ((secure_only && !secure_i) || (buf_hit && (locked || !buf_setup_q))
                              || (pwrite_i && mic_hit && msg_busy_i));
 
   // ARGUMENT REGISTERS
@@ -258,7 +256,7 @@ module lve_apb_mc
   // MESSAGE BUFFER
   // The row is read in the setup phase and, for a write, written back merged in the access
   // phase, because the buffer has no write mask.
-  assign buf_setup   = psel_i && !penable_i && buf_hit && secure && !locked;
+  assign buf_setup   = psel_i && !penable_i && buf_hit && secure_i && !locked;
   assign buf_write   = write_ok_i && buf_hit;
   assign buf_req_o   = buf_setup || buf_write;
   assign buf_we_o    = buf_write;
@@ -378,7 +376,7 @@ module lve_apb_mc
   assert property (@(posedge clk_i) disable iff (!rst_ni) buf_req_o |-> !locked);
 
   buffer_access_secure_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_req_o |-> secure);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_req_o |-> secure_i);
 
   buffer_write_in_access_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) buf_we_o |-> psel_i && penable_i);
