@@ -590,7 +590,7 @@ package lve_tb_tests_pkg;
       expect_command(lve_reg("OP_MODIFY"), 0, absent, 0, 0, lve_reg("RES_MISSING"), "modify absent");
       expect_command(lve_reg("OP_READ"), 0, absent, 0, 0, lve_reg("RES_MISSING"), "read absent");
       expect_command(lve_reg("OP_READ"), 0, port_id, 0, 0, lve_reg("RES_OK"), "read present");
-      expect_command(9, 0, port_id, 0, 0, lve_reg("RES_BAD_ARGUMENT"), "unknown opcode");
+      expect_command(12, 0, port_id, 0, 0, lve_reg("RES_BAD_ARGUMENT"), "unknown opcode");
       if (env.ports < MAX_PORTS)
         expect_command(lve_reg("OP_READ"), env.ports, port_id, 0, 0, lve_reg("RES_BAD_ARGUMENT"),
                        "port above CONFIG.ports");
@@ -612,8 +612,10 @@ package lve_tb_tests_pkg;
     task apb_phase();
       int value, previous;
       bit slverr;
-      env.apb.access(1'b0, 12'hFFC, 0, value, slverr);
+      env.apb.access(1'b0, 12'h7FC, 0, value, slverr);
       lve_log::check(slverr, "read of an unmapped address", "PSLVERR", "OKAY");
+      env.apb.access(1'b0, 12'h1B8, 0, value, slverr);
+      lve_log::check(slverr, "read of the first unmapped address", "PSLVERR", "OKAY");
       env.apb.access(1'b1, reg_addr("ID"), 32'h1234, value, slverr);
       lve_log::check(slverr, "write to ID", "PSLVERR", "OKAY");
       env.apb.read(reg_addr("GRACE"), previous);
