@@ -752,7 +752,7 @@ package lve_tb_mc_pkg;
       good = last_mic;
 
       at = $urandom_range(length - 1);
-      message[at][$urandom_range(7)] ^= 1'b1;
+      message[at] ^= 8'h1 << $urandom_range(7);
       write_message(message);
       mic(1'b1, port, onu, dir, message, mic8, good, result, -1, 1'b0, int'(RES_MIC_MISMATCH));
       random_message(length, message);
@@ -873,7 +873,7 @@ package lve_tb_mc_pkg;
       int addresses[$];
       int value, kept;
       bit slverr;
-      addresses = ARGUMENT_REGS;
+      foreach (ARGUMENT_REGS[index]) addresses.push_back(ARGUMENT_REGS[index]);
       addresses.push_back(MSG_BASE + 4 * $urandom_range(MSG_WORDS - 1));
       addresses.push_back(MSG_BASE);
       addresses.push_back(MSG_BASE + 4 * (MSG_WORDS - 1));
@@ -1350,8 +1350,11 @@ package lve_tb_mc_pkg;
         lve_log::check_value("ECC_INJECT.armed after an armed session-key load", 0, value >> 31);
         // the model does not know bit 28, so it is told the port is disarmed
         env.apb.write(reg_addr("ECC_INJECT"), 0);
-        flips[rows[0]] = '{0, 0};
-        flips[rows[0]][round] = round ? 2 : 1;
+        begin
+          int row = rows[0];
+          flips[row] = '{0, 0};
+          flips[row][round] = round ? 2 : 1;
+        end
         mic_on(rows[0], round ? int'(RES_SK_UNCORR) : int'(RES_OK));
         check_sk_counts(rows[0], round ? 2 : 1, round, 0);
       end
