@@ -29,45 +29,30 @@ module lve_port_merge #(
 
   localparam int unsigned CMD_WAIT = 8;
   localparam int unsigned TX_WAIT = 5;  // merge wait beyond which transmit outranks receive
-  localparam int unsigned AGE_W = 4;  // push cycle kept with each op, modulo 16
+  localparam int unsigned FRESH = TX_WAIT + 1;  // ages that are not yet aged
+  localparam int unsigned FRESH_W = $clog2(FRESH + 1);
   localparam int unsigned WAIT_W = $clog2(CMD_WAIT + 1);
   localparam int unsigned COUNT_W = $clog2(CFG.op_queue_depth + 1);
   localparam lve_dir_e RX = rx_dir(CFG.role);
 
   // OP QUEUES
-  // Each op keeps the low bits of its push cycle, so that the merge can tell
-  // how long the transmit head has waited.
-  typedef struct packed {
-    logic [AGE_W-1:0] pushed;
-    lve_op_t          op;
-  } queued_t;
-
-  logic [AGE_W-1:0] now_q;
   logic ds_full;
   logic ds_empty;
   logic us_full;
   logic us_empty;
-  queued_t ds_head;
-  queued_t us_head;
+  lve_op_t ds_head;
+  lve_op_t us_head;
   logic [COUNT_W-1:0] ds_count;
   logic [COUNT_W-1:0] us_count;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      now_q <= '0;
-    end else begin
-      now_q <= now_q + 1'b1;
-    end
-  end
-
   lve_fifo #(
-      .T    (queued_t),
+      .T    (lve_op_t),
       .DEPTH(CFG.op_queue_depth)
   ) u_ds_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (ds_op_valid_i),
-      .data_i ('{pushed: now_q, op: ds_op_i}),
+      .data_i (ds_op_i),
       .full_o (ds_full),
       .pop_i  (ds_op_pop_o),
       .data_o (ds_head),
@@ -76,13 +61,13 @@ module lve_port_merge #(
   );
 
   lve_fifo #(
-      .T    (queued_t),
+      .T    (lve_op_t),
       .DEPTH(CFG.op_queue_depth)
   ) u_us_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (us_op_valid_i),
-      .data_i ('{pushed: now_q, op: us_op_i}),
+      .data_i (us_op_i),
       .full_o (us_full),
       .pop_i  (us_op_pop_o),
       .data_o (us_head),
@@ -134,16 +119,33 @@ module lve_port_merge #(
   logic tx_aged;
   logic rx_pop;
   logic tx_pop;
-  logic [AGE_W-1:0] tx_pushed;
-  logic [AGE_W-1:0] tx_age;
+  logic tx_push;
+  logic [COUNT_W-1:0] tx_count;
 
   assign rx_empty     = (RX == DIR_US) ? us_empty : ds_empty;
   assign tx_empty     = (RX == DIR_US) ? ds_empty : us_empty;
-  assign tx_pushed    = (RX == DIR_US) ? ds_head.pushed : us_head.pushed;
+  assign tx_push      = (RX == DIR_US) ? ds_op_valid_i : us_op_valid_i;
+  assign tx_count     = (RX == DIR_US) ? ds_count : us_count;
 
-  // An op pushed in cycle p can leave from p + 1, so its wait is the age less one.
-  assign tx_age       = now_q - tx_pushed;
-  assign tx_aged      = !tx_empty && 32'(tx_age) > TX_WAIT + 1;
+  // TRANSMIT AGE
+  // The lane holds its newest pushes, so its head has waited more than
+  // TX_WAIT cycles exactly when the lane holds more ops than it took in the
+  // last FRESH cycles. Unlike a push stamp this never wraps, however long the
+  // merge stays closed.
+  logic [FRESH-1:0] tx_pushes_q;  // transmit pushes of the last FRESH cycles
+  logic [FRESH_W-1:0] tx_fresh_q;  // their number
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_pushes_q <= '0;
+      tx_fresh_q  <= '0;
+    end else begin
+      tx_pushes_q <= {tx_pushes_q[FRESH-2:0], tx_push};
+      tx_fresh_q  <= tx_fresh_q + FRESH_W'(tx_push) - FRESH_W'(tx_pushes_q[FRESH-1]);
+    end
+  end
+
+  assign tx_aged      = 32'(tx_count) > 32'(tx_fresh_q);
 
   assign cmd_ready_o  = open && cmd_open_i && cmd_valid_i && (urgent || (us_empty && ds_empty));
   assign tx_pop       = open && !tx_empty && !cmd_ready_o && (rx_empty || tx_aged);
@@ -158,7 +160,7 @@ module lve_port_merge #(
   assign out_valid_o  = cmd_ready_o || us_op_pop_o || ds_op_pop_o || out_repair_o || out_scrub_o;
   assign out_cmd_o    = cmd_ready_o;
   assign out_dir_o    = us_op_pop_o ? DIR_US : DIR_DS;
-  assign out_op_o     = us_op_pop_o ? us_head.op : ds_head.op;
+  assign out_op_o     = us_op_pop_o ? us_head : ds_head;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -201,6 +203,12 @@ module lve_port_merge #(
 
   transmit_waits_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) open && !rx_empty && !tx_empty);
+
+  aged_queued_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tx_aged |-> !tx_empty);
+
+  aged_pop_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tx_pop && !rx_empty);
 
   queues_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
