@@ -92,13 +92,11 @@ module lve_port_merge #(
       wait_q   <= '0;
       bubble_q <= '0;
     end else begin
-      if (cmd_ready_o && (cmd_op_i == CMD_KEY_LOAD)) begin
-        bubble_q <= 2'd1;
-      end else if (out_repair_o) begin
-        bubble_q <= 2'd2;
-      end else if (bubble_q != '0) begin
-        bubble_q <= bubble_q - 1'b1;
-      end
+      // A load or a repair enters only with no bubble open, and never both,
+      // so the bubble takes one select. As a chain of three exclusive cases
+      // it left an x default in the reference of the equivalence check.
+      bubble_q <= (bubble_q != '0) ? bubble_q - 1'b1 :
+          {out_repair_o, cmd_ready_o && (cmd_op_i == CMD_KEY_LOAD)};
       if (!cmd_valid_i || cmd_ready_o) begin
         wait_q <= '0;
       end else if (!urgent) begin
