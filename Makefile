@@ -2,6 +2,7 @@ SHELL := bash
 
 include tools/tools.mk
 include dv/tests.mk
+include dv/unit/bounds.mk
 include dv/murphi/models.mk
 include dv/tb/test.mk
 include dv/link/link.mk
@@ -47,7 +48,7 @@ VERILATOR_RUN_FLAGS := +verilator+rand+reset+2
 COVERAGE_MIN ?= 90
 PASS_LINE := ^[0-9]+ passed, 0 failed$$
 
-.PHONY: ci link lint test elab synth eq pnr eq-layout gate gate-test gate-reset model coverage formal \
+.PHONY: ci link lint test elab synth eq pnr eq-layout gate gate-test gate-reset model bounds coverage formal \
 	mutants clean FORCE
 
 # CONTINUOUS INTEGRATION

@@ -8,6 +8,9 @@
 // enter any free merge cycle. A transmit head that has waited more than the
 // given number of cycles goes ahead of receive, and -1 keeps receive first.
 // Usage: merge_wait [10|25] [repairs 0/1] [commands 0/1] [transmit bound]
+//        [largest transmit wait] [largest receive wait] [op queue depth]
+// With the limits given, the exit status is 1 when a wait or an occupancy
+// passes its limit or a queue overflows.
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -87,6 +90,9 @@ int main(int argc, char **argv) {
   if (argc > 2) repairs_on = atoi(argv[2]);
   if (argc > 3) cmds_on = atoi(argv[3]);
   if (argc > 4) tx_bound = atoi(argv[4]);
+  int tx_limit = argc > 5 ? atoi(argv[5]) : -1;
+  int rx_limit = argc > 6 ? atoi(argv[6]) : -1;
+  int depth = argc > 7 ? atoi(argv[7]) : -1;
   tsize = (size_t)1 << 25; qsize = tsize / 2;
   tab = malloc(tsize * sizeof(u128)); used = calloc(tsize, 1); queue = malloc(qsize * sizeof(u128));
   if (!tab || !used || !queue) { fprintf(stderr, "out of memory\n"); return 1; }
@@ -164,5 +170,18 @@ int main(int argc, char **argv) {
   printf("queue occupancy after push: transmit %d, receive %d\n", max_occ_tx, max_occ_rx);
   printf("transmit ahead of receive: %s\n", aged_pops ? "reached" : "never");
   printf("overflow %d\n", overflow);
-  return 0;
+  int failed = overflow;
+  if (tx_limit >= 0 && max_wait_tx > tx_limit) {
+    printf("transmit wait %d is over the limit of %d\n", max_wait_tx, tx_limit);
+    failed = 1;
+  }
+  if (rx_limit >= 0 && max_wait_rx > rx_limit) {
+    printf("receive wait %d is over the limit of %d\n", max_wait_rx, rx_limit);
+    failed = 1;
+  }
+  if (depth >= 0 && (max_occ_tx > depth || max_occ_rx > depth)) {
+    printf("occupancy %d and %d is over the op queue depth of %d\n", max_occ_tx, max_occ_rx, depth);
+    failed = 1;
+  }
+  return failed;
 }

@@ -1,0 +1,50 @@
+# MERGE AND ADMISSION BOUNDS
+# The merge search and the admission cycle model of the 25G keystream path,
+# run at the settings of doc/microarchitecture.rst. They are not part of CI.
+# `make bounds` fails when a search or model cannot be built or run, or finds
+# a wait, an occupancy or a deadline miss past its bound.
+BUILD ?= build
+BOUNDS_BUILD := $(BUILD)/bounds
+
+# contract, repairs, commands, transmit bound, then the largest transmit and
+# receive waits and the op queue depth
+MERGE_BOUNDS := \
+	"10 0 1 5 2 1 4" \
+	"10 1 1 5 5 2 4" \
+	"25 1 1 5 7 3 4"
+
+# backlog, cycles, seeds, receive, transmit ports, longest fragment, receive
+# pause (-1 for bursts timed to transmit fragment starts)
+ADMISSION_BOUNDS := \
+	"48 200000 4 1 4 1024 0" \
+	"48 200000 4 1 4 1024 50" \
+	"48 200000 4 1 4 1024 -1" \
+	"48 200000 4 1 4 32 -1" \
+	"48 200000 4 1 4 8 -1" \
+	"48 200000 4 0 1 1024 0" \
+	"48 200000 4 1 1 1024 0" \
+	"48 200000 4 1 2 1024 -1"
+
+.PHONY: bounds
+
+$(BOUNDS_BUILD)/merge_wait: dv/unit/port_ctrl/merge_wait.c
+	@mkdir -p $(@D)
+	$(CC) -O2 -Wall -o $@ $<
+
+$(BOUNDS_BUILD)/admission: dv/unit/ks_sched/admission.c
+	@mkdir -p $(@D)
+	$(CC) -O2 -Wall -o $@ $<
+
+bounds: $(BOUNDS_BUILD)/merge_wait $(BOUNDS_BUILD)/admission
+	@passed=0; failed=0; \
+	for args in $(MERGE_BOUNDS); do \
+	  echo "merge_wait $$args"; \
+	  if timeout 600 $(BOUNDS_BUILD)/merge_wait $$args; then passed=$$((passed + 1)); \
+	  else echo "failed: merge_wait $$args"; failed=$$((failed + 1)); fi; \
+	done; \
+	for args in $(ADMISSION_BOUNDS); do \
+	  echo "admission $$args"; \
+	  if timeout 600 $(BOUNDS_BUILD)/admission $$args; then passed=$$((passed + 1)); \
+	  else echo "failed: admission $$args"; failed=$$((failed + 1)); fi; \
+	done; \
+	echo "bounds: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
