@@ -2758,6 +2758,17 @@ package lve_tb_tests_pkg;
     endtask
   endclass
 
+  // MERGE PROBE
+  // The top-level testbench fills these from every port's merge.
+  class lve_merge_probe;
+    static bit present;
+    static int tx_wait_max;
+    static int rx_wait_max;
+    static int tx_pops;
+    static int aged_pops;  // transmit ops merged while a receive op waited
+    static int aged_wait_min = 1 << 30;
+  endclass
+
   // WORST MERGE SEQUENCE
   // Port 0 transmits encrypted fragments at a beat a cycle, many short ones among long ones so
   // that transmit ops are frequent, while its receive input carries 8-byte fragments at the
@@ -2846,7 +2857,34 @@ package lve_tb_tests_pkg;
                      $sformatf("%0d", commands_issued));
       lve_log::note($sformatf("%0d commands to port 0, %0d held transmit beats", commands_issued,
                               env.scoreboard.held_beats));
+      merge_waits();
     endtask
+
+    // The worst merge waits of the rate contract, 5 and 2 cycles at 10G and 7 and 3 at 25G,
+    // must be reached and never passed. A transmit op goes ahead of receive only after a wait
+    // of more than 5 cycles, which the 10G contract never allows.
+    function void merge_waits();
+      bit wide = lve_log::beat_bytes == 16;
+      int tx_bound = wide ? 7 : 5;
+      int rx_bound = wide ? 3 : 2;
+      lve_log::note($sformatf(
+          "merge: %0d transmit ops, largest wait transmit %0d receive %0d, %0d ahead by age",
+          lve_merge_probe::tx_pops, lve_merge_probe::tx_wait_max, lve_merge_probe::rx_wait_max,
+          lve_merge_probe::aged_pops));
+      lve_log::check(lve_merge_probe::present, "merge probe", "present", "absent");
+      lve_log::check_value("largest transmit merge wait", tx_bound, lve_merge_probe::tx_wait_max);
+      lve_log::check(lve_merge_probe::rx_wait_max <= rx_bound, "largest receive merge wait",
+                     $sformatf("at most %0d", rx_bound), $sformatf("%0d", lve_merge_probe::rx_wait_max));
+      if (wide) begin
+        lve_log::check(lve_merge_probe::aged_pops > 0, "transmit ops ahead of receive by age",
+                       "at least 1", "0");
+        if (lve_merge_probe::aged_pops > 0)
+          lve_log::check(lve_merge_probe::aged_wait_min > 5, "wait of a transmit op ahead by age",
+                         "over 5", $sformatf("%0d", lve_merge_probe::aged_wait_min));
+      end else begin
+        lve_log::check_value("transmit ops ahead of receive by age", 0, lve_merge_probe::aged_pops);
+      end
+    endfunction
   endclass
 
   function automatic lve_test lve_test_factory(string name, lve_env env);

@@ -168,6 +168,58 @@ module lve_tb_top;
     else lve_log::fail("US output TREADY of the receive direction", "1", "0");
   end
 
+  // MERGE PROBE
+  // Every port's merge is watched through its queue pushes and pops, and the
+  // waits are counted from the cycle after the push, when the op could first
+  // leave. The counts go to the merge_worst test.
+`ifndef LVE_NETLIST
+`ifdef LVE_CFG_ONU
+`define LVE_TB_MERGE dut.u_top.g_port[port].u_port_ctrl.u_merge
+`elsif LVE_CFG_25G
+`define LVE_TB_MERGE dut.u_top.g_port[port].u_port_ctrl.u_merge
+`else
+`define LVE_TB_MERGE dut.g_port[port].u_port_ctrl.u_merge
+`endif
+  initial lve_merge_probe::present = 1'b1;
+
+  for (genvar port = 0; port < P; port++) begin : g_merge_probe
+    longint unsigned tx_pushed[$];
+    longint unsigned rx_pushed[$];
+    logic tx_push, tx_pop, rx_push, rx_pop;
+
+    assign tx_push = RX_DIR == 0 ? `LVE_TB_MERGE.us_op_valid_i : `LVE_TB_MERGE.ds_op_valid_i;
+    assign tx_pop  = RX_DIR == 0 ? `LVE_TB_MERGE.us_op_pop_o : `LVE_TB_MERGE.ds_op_pop_o;
+    assign rx_push = RX_DIR == 0 ? `LVE_TB_MERGE.ds_op_valid_i : `LVE_TB_MERGE.us_op_valid_i;
+    assign rx_pop  = RX_DIR == 0 ? `LVE_TB_MERGE.ds_op_pop_o : `LVE_TB_MERGE.us_op_pop_o;
+
+    always @(negedge clk) begin
+      int wait_cycles;
+      if (!ctl.rst_n) begin
+        tx_pushed.delete();
+        rx_pushed.delete();
+      end else begin
+        if (tx_pop && tx_pushed.size() != 0) begin
+          wait_cycles = int'(ctl.cycle - tx_pushed.pop_front()) - 1;
+          if (wait_cycles > lve_merge_probe::tx_wait_max) lve_merge_probe::tx_wait_max = wait_cycles;
+          lve_merge_probe::tx_pops++;
+          if (rx_pushed.size() != 0) begin
+            lve_merge_probe::aged_pops++;
+            if (wait_cycles < lve_merge_probe::aged_wait_min)
+              lve_merge_probe::aged_wait_min = wait_cycles;
+          end
+        end
+        if (rx_pop && rx_pushed.size() != 0) begin
+          wait_cycles = int'(ctl.cycle - rx_pushed.pop_front()) - 1;
+          if (wait_cycles > lve_merge_probe::rx_wait_max) lve_merge_probe::rx_wait_max = wait_cycles;
+        end
+        if (tx_push) tx_pushed.push_back(ctl.cycle);
+        if (rx_push) rx_pushed.push_back(ctl.cycle);
+      end
+    end
+  end
+`undef LVE_TB_MERGE
+`endif
+
   // KEY STORE BACKDOOR
   // A request from the testbench inverts the masked stored positions of one row at the falling
   // edge, between two RAM accesses. The netlist has no hierarchy to reach into. The ONU build

@@ -7,11 +7,13 @@ BUILD ?= build
 BOUNDS_BUILD := $(BUILD)/bounds
 
 # contract, repairs, commands, transmit bound, then the largest transmit and
-# receive waits and the op queue depth
+# receive waits, the op queue depth and the trace of the worst sequence. The
+# traces must equal those that the merge unit test replays.
 MERGE_BOUNDS := \
 	"10 0 1 5 2 1 4" \
-	"10 1 1 5 5 2 4" \
-	"25 1 1 5 7 3 4"
+	"10 1 1 5 5 2 4 $(BOUNDS_BUILD)/merge_worst_10g.hex" \
+	"25 1 1 5 7 3 4 $(BOUNDS_BUILD)/merge_worst_25g.hex"
+MERGE_TRACES := merge_worst_10g.hex merge_worst_25g.hex
 
 # backlog, cycles, seeds, receive, transmit ports, longest fragment, receive
 # pause (-1 for bursts timed to transmit fragment starts)
@@ -41,6 +43,10 @@ bounds: $(BOUNDS_BUILD)/merge_wait $(BOUNDS_BUILD)/admission
 	  echo "merge_wait $$args"; \
 	  if timeout 600 $(BOUNDS_BUILD)/merge_wait $$args; then passed=$$((passed + 1)); \
 	  else echo "failed: merge_wait $$args"; failed=$$((failed + 1)); fi; \
+	done; \
+	for trace in $(MERGE_TRACES); do \
+	  if cmp -s $(BOUNDS_BUILD)/$$trace dv/unit/port_ctrl/$$trace; then passed=$$((passed + 1)); \
+	  else echo "failed: dv/unit/port_ctrl/$$trace differs from the search's trace"; failed=$$((failed + 1)); fi; \
 	done; \
 	for args in $(ADMISSION_BOUNDS); do \
 	  echo "admission $$args"; \

@@ -9,8 +9,12 @@
 // given number of cycles goes ahead of receive, and -1 keeps receive first.
 // Usage: merge_wait [10|25] [repairs 0/1] [commands 0/1] [transmit bound]
 //        [largest transmit wait] [largest receive wait] [op queue depth]
+//        [trace file]
 // With the limits given, the exit status is 1 when a wait or an occupancy
-// passes its limit or a queue overflows.
+// passes its limit or a queue overflows. A trace file receives the shortest
+// input sequence that reaches the largest transmit wait, one cycle a line in
+// hex (command 0 none, 1 other, 2 key load in bits 4:3, then transmit push,
+// receive push and repair offered), closed by ff.
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -71,13 +75,15 @@ static void unpack(u128 k, st_t *s) {
 // open addressing set
 static u128 *tab; static char *used; static size_t tsize, tcount;
 static u128 *queue; static size_t qhead, qtail, qsize;
+static uint32_t *parent; static uint8_t *choice;
 
-static int insert(u128 k) {
+static int insert(u128 k, uint32_t from, uint8_t step) {
   size_t h = (size_t)((k * (u128)0x9E3779B97F4A7C15ULL) >> 64) & (tsize - 1);
   while (used[h]) { if (tab[h] == k) return 0; h = (h + 1) & (tsize - 1); }
   used[h] = 1; tab[h] = k; tcount++;
   if (tcount * 2 > tsize) { fprintf(stderr, "table full\n"); exit(1); }
   if (qtail >= qsize) { fprintf(stderr, "queue full\n"); exit(1); }
+  parent[qtail] = from; choice[qtail] = step;
   queue[qtail++] = k;
   return 1;
 }
@@ -95,11 +101,15 @@ int main(int argc, char **argv) {
   int depth = argc > 7 ? atoi(argv[7]) : -1;
   tsize = (size_t)1 << 25; qsize = tsize / 2;
   tab = malloc(tsize * sizeof(u128)); used = calloc(tsize, 1); queue = malloc(qsize * sizeof(u128));
-  if (!tab || !used || !queue) { fprintf(stderr, "out of memory\n"); return 1; }
+  const char *trace = argc > 8 ? argv[8] : NULL;
+  parent = malloc(qsize * sizeof(uint32_t)); choice = malloc(qsize);
+  if (!tab || !used || !queue || !parent || !choice) { fprintf(stderr, "out of memory\n"); return 1; }
+  uint32_t witness = UINT32_MAX; uint8_t witness_step = 0;
   st_t s0; memset(&s0, 0, sizeof s0);
   s0.since = GAP_LOAD; s0.txgap = con.tx_gap; s0.rxgap = con.rx_gap; s0.bucket = con.cap;
-  insert(pack(&s0));
+  insert(pack(&s0), UINT32_MAX, 0);
   while (qhead < qtail) {
+    uint32_t current = (uint32_t)qhead;
     st_t s; unpack(queue[qhead++], &s);
     // choices: new command (0 none, 1 other, 2 load), tx push, rx push, repair
     for (int c = 0; c < 3; c++) {
@@ -131,8 +141,9 @@ int main(int argc, char **argv) {
               for (int i = 1; i < n.nrx; i++) n.rx[i - 1] = n.rx[i];
               n.nrx--;
             }
+            uint8_t step = (uint8_t)(c << 3 | tp << 2 | rp << 1 | rep);
             if (tx_pop) {
-              if (s.tx[0] > max_wait_tx) max_wait_tx = s.tx[0];
+              if (s.tx[0] > max_wait_tx) { max_wait_tx = s.tx[0]; witness = current; witness_step = step; }
               if (!rx_empty) aged_pops++;
               for (int i = 1; i < n.ntx; i++) n.tx[i - 1] = n.tx[i];
               n.ntx--;
@@ -158,7 +169,7 @@ int main(int argc, char **argv) {
             if (cmd_ready) { n.cmd = 0; n.age = 0; n.load = 0; n.since = 1; }
             else if (cmd_valid) { n.cmd = 1; n.load = load; n.age = urgent ? age : age + 1; n.since = s.since; }
             else { n.cmd = 0; n.age = 0; n.load = 0; n.since = s.since < GAP_LOAD ? s.since + 1 : s.since; }
-            insert(pack(&n));
+            insert(pack(&n), current, step);
           }
         }
       }
@@ -171,6 +182,17 @@ int main(int argc, char **argv) {
   printf("transmit ahead of receive: %s\n", aged_pops ? "reached" : "never");
   printf("overflow %d\n", overflow);
   int failed = overflow;
+  if (trace) {
+    FILE *out = fopen(trace, "w");
+    size_t steps = 0;
+    uint8_t *path = malloc(qsize);
+    if (!out || !path || witness == UINT32_MAX) { fprintf(stderr, "no trace written\n"); return 1; }
+    path[steps++] = witness_step;
+    for (uint32_t at = witness; parent[at] != UINT32_MAX; at = parent[at]) path[steps++] = choice[at];
+    while (steps) fprintf(out, "%02x\n", path[--steps]);
+    fprintf(out, "ff\n");
+    fclose(out);
+  }
   if (tx_limit >= 0 && max_wait_tx > tx_limit) {
     printf("transmit wait %d is over the limit of %d\n", max_wait_tx, tx_limit);
     failed = 1;

@@ -122,27 +122,42 @@ module tb_lve_port_merge_bench #(
 
     @(negedge clk);
     if (cmd_taken) cmd_valid = 1'b0;
-    for (int d = 0; d < 2; d++) begin
-      op_valid[d] = lane[d].size() < DEPTH && $urandom_range(99) < push_percent[d];
-      op_in[d] = random_op();
-    end
-    if (!cmd_valid && $urandom_range(99) < cmd_percent) begin
-      cmd_valid = 1'b1;
-      cmd_op = $urandom_range(99) < load_percent ? CMD_KEY_LOAD :
-          lve_cmd_op_e'($urandom_range(CMD_ZEROIZE, CMD_CLS_INSERT));
-    end
-    if (close_left > 0) begin
-      close_left--;
-      open = 1'b0;
-    end else if ($urandom_range(999) < close_percent) begin
-      close_left = $urandom_range(close_max, 1);
-      open = 1'b0;
-    end else begin
+    if (directed) begin
+      for (int d = 0; d < 2; d++) begin
+        op_valid[d] = directed_code[d == TX ? 2 : 1];
+        op_in[d] = random_op();
+      end
+      if (directed_code[4:3] != 0) begin
+        cmd_valid = 1'b1;
+        cmd_op = directed_code[4] ? CMD_KEY_LOAD : CMD_CLS_READ;
+      end
       open = 1'b1;
+      cmd_open = 1'b1;
+      repair_valid = directed_code[0];
+      scrub_valid = 1'b0;
+    end else begin
+      for (int d = 0; d < 2; d++) begin
+        op_valid[d] = lane[d].size() < DEPTH && $urandom_range(99) < push_percent[d];
+        op_in[d] = random_op();
+      end
+      if (!cmd_valid && $urandom_range(99) < cmd_percent) begin
+        cmd_valid = 1'b1;
+        cmd_op = $urandom_range(99) < load_percent ? CMD_KEY_LOAD :
+            lve_cmd_op_e'($urandom_range(CMD_ZEROIZE, CMD_CLS_INSERT));
+      end
+      if (close_left > 0) begin
+        close_left--;
+        open = 1'b0;
+      end else if ($urandom_range(999) < close_percent) begin
+        close_left = $urandom_range(close_max, 1);
+        open = 1'b0;
+      end else begin
+        open = 1'b1;
+      end
+      cmd_open = $urandom_range(9) != 0;
+      repair_valid = $urandom_range(99) < maintenance_percent;
+      scrub_valid = $urandom_range(99) < maintenance_percent;
     end
-    cmd_open = $urandom_range(9) != 0;
-    repair_valid = $urandom_range(99) < maintenance_percent;
-    scrub_valid = $urandom_range(99) < maintenance_percent;
     #1;
 
     // expected outcome
@@ -196,6 +211,43 @@ module tb_lve_port_merge_bench #(
     cycle++;
   endtask
 
+  // WORST SEQUENCE OF THE CONTRACT
+  // The merge search writes the shortest input sequence that reaches its
+  // largest transmit wait, one cycle a line. Replayed from an empty merge, it
+  // must give the wait that the design states for the build, 5 cycles under
+  // the 10G contract and 7 under the 25G contract.
+  bit directed;
+  logic [7:0] directed_code;
+
+  task automatic worst_sequence();
+    logic [7:0] codes[256];
+    int cycles = 0;
+    int expected = CFG.beat_bytes > 8 ? 7 : 5;
+    string path = CFG.beat_bytes > 8 ? "dv/unit/port_ctrl/merge_worst_25g.hex" :
+        "dv/unit/port_ctrl/merge_worst_10g.hex";
+    foreach (codes[index]) codes[index] = 8'hFF;
+    $readmemh(path, codes);
+    push_percent = '{0, 0};
+    cmd_percent = 0;
+    maintenance_percent = 0;
+    close_percent = 0;
+    close_left = 0;
+    while (lane[0].size() != 0 || lane[1].size() != 0 || cmd_valid || bubble != 0) step();
+    repeat (20) step();
+    wait_max = '{0, 0};
+    directed = 1'b1;
+    while (cycles < 256 && codes[cycles] != 8'hFF) begin
+      directed_code = codes[cycles++];
+      step();
+    end
+    directed = 1'b0;
+    repeat (20) step();
+    $display("%s worst sequence of the contract: %0d cycles, merge waits transmit %0d receive %0d",
+             BUILD, cycles, wait_max[TX], wait_max[RX]);
+    check(cycles > 0, {"worst sequence from ", path}, "some cycles", "none");
+    check_count("largest transmit merge wait of the worst sequence", expected, wait_max[TX]);
+  endtask
+
   // A transmit op waits 17 cycles behind a closed merge, one more than the
   // span of a push stamp of 4 bits, and must still go ahead of the receive
   // ops that queued behind it.
@@ -235,6 +287,7 @@ module tb_lve_port_merge_bench #(
     repeat (3) @(posedge clk);
     @(negedge clk) rst_n = 1'b1;
 
+    worst_sequence();
     for (int closed = 15; closed <= 40; closed++) closed_wrap(closed);
     wrap_before = late_aged_pops;
     check_count("transmit heads past 16 cycles ahead of receive", 24, late_aged_pops);
