@@ -45,7 +45,7 @@ module lve_combine #(
   localparam int unsigned LANES = CFG.beat_bytes;
   localparam int unsigned PAYLOAD_W = 8 * LANES;
   localparam bit HALF_BLOCKS = PAYLOAD_W < BLOCK_W;  // a block spans an even and an odd beat
-  localparam int unsigned ENTRY_W = PAYLOAD_W + LANES + 5 + REC_W + (HALF_BLOCKS ? 1 : 0);
+  localparam int unsigned ENTRY_W = PAYLOAD_W + LANES + 6 + REC_W;
 
   // The read stage and the output register take two of the cycles inside.
   localparam int unsigned RELEASE_DELAY = CFG.latency - INTAKE_BEAT_DELAY - 2;
@@ -68,57 +68,39 @@ module lve_combine #(
   assign unused_inputs = ^{stamp_i, dec_i.key, dec_i.fcnt, dec_i.index0, dec_i.desc, m_tready_i};
 
   // DELAY FIFO
-  // An entry holds only the lanes of the build's beat, and the odd flag only
-  // where a block spans two beats.
+  // An entry holds only the lanes of the build's beat. Every build keeps the
+  // odd flag, which at 25G takes a spare bit of the last macro column and
+  // reads as 0, because a block never spans two beats there.
   logic [  FIFO_PTR_W-1:0] write_ptr_q;
   logic [  FIFO_PTR_W-1:0] read_ptr_q;
   logic [FIFO_COUNT_W-1:0] fifo_count_q;
   logic [     ENTRY_W-1:0] entry_in;
   logic [     ENTRY_W-1:0] held_bits;
+  logic                    held_odd;
   logic                    pop;
   beat_t                   beat;
   logic                    unused_lanes;
 
-  if (HALF_BLOCKS) begin : g_half_entry
-    assign entry_in = {
-      beat_i.data[PAYLOAD_W-1:0],
-      beat_i.keep[LANES-1:0],
-      beat_i.first,
-      beat_i.last,
-      beat_i.mark,
-      beat_i.len_err,
-      beat_i.contract,
-      beat_i.record,
-      beat_i.odd
-    };
+  assign entry_in = {
+    beat_i.data[PAYLOAD_W-1:0],
+    beat_i.keep[LANES-1:0],
+    beat_i.first,
+    beat_i.last,
+    beat_i.mark,
+    beat_i.len_err,
+    beat_i.contract,
+    beat_i.record,
+    beat_i.odd
+  };
 
-    always_comb begin
-      beat = '0;
-      {beat.data[PAYLOAD_W-1:0], beat.keep[LANES-1:0], beat.first, beat.last, beat.mark,
-       beat.len_err, beat.contract, beat.record, beat.odd} = held_bits;
-    end
-
-    assign unused_lanes = ^{beat_i.data[DATA_W-1:PAYLOAD_W], beat_i.keep[KEEP_W-1:LANES]};
-  end else begin : g_block_entry
-    assign entry_in = {
-      beat_i.data[PAYLOAD_W-1:0],
-      beat_i.keep[LANES-1:0],
-      beat_i.first,
-      beat_i.last,
-      beat_i.mark,
-      beat_i.len_err,
-      beat_i.contract,
-      beat_i.record
-    };
-
-    always_comb begin
-      beat = '0;
-      {beat.data[PAYLOAD_W-1:0], beat.keep[LANES-1:0], beat.first, beat.last, beat.mark,
-       beat.len_err, beat.contract, beat.record} = held_bits;
-    end
-
-    assign unused_lanes = beat_i.odd;
+  always_comb begin
+    beat = '0;
+    {beat.data[PAYLOAD_W-1:0], beat.keep[LANES-1:0], beat.first, beat.last, beat.mark,
+     beat.len_err, beat.contract, beat.record, held_odd} = held_bits;
+    beat.odd = HALF_BLOCKS && held_odd;
   end
+
+  assign unused_lanes = ^{beat_i.data >> PAYLOAD_W, beat_i.keep >> LANES};
 
   lve_ram_1r1w #(
       .DEPTH(FIFO_DEPTH),
