@@ -130,31 +130,17 @@ module lve_tb_top;
   // exempts the port.
   if (LANES == 16) begin : g_line
     for (genvar port = 0; port < P; port++) begin : g_port
-      if (RX_DIR == 0) begin : g_ds
-        lve_tb_line_check #(
+      lve_tb_line_check #(
           .LANES(LANES)
-        ) u_check (
+      ) u_check (
           .clk   (clk),
           .rst_n (ctl.rst_n),
           .exempt(ctl.line_exempt[port]),
           .port  (port),
-          .valid (ds_in.tvalid[port]),
-          .keep  (ds_in_keep[port]),
-          .last  (ds_in.tlast[port])
-        );
-      end else begin : g_us
-        lve_tb_line_check #(
-          .LANES(LANES)
-        ) u_check (
-          .clk   (clk),
-          .rst_n (ctl.rst_n),
-          .exempt(ctl.line_exempt[port]),
-          .port  (port),
-          .valid (us_in.tvalid[port]),
-          .keep  (us_in_keep[port]),
-          .last  (us_in.tlast[port])
-        );
-      end
+          .valid (RX_DIR == 0 ? ds_in.tvalid[port] : us_in.tvalid[port]),
+          .keep  (RX_DIR == 0 ? ds_in_keep[port] : us_in_keep[port]),
+          .last  (RX_DIR == 0 ? ds_in.tlast[port] : us_in.tlast[port])
+      );
     end
   end
 
