@@ -5,6 +5,10 @@ package lve_link_pkg;
   // REFERENCE MODEL
   // Each engine has its own model instance, chosen before every call.
   import "DPI-C" function void lve_model_select(input int instance_index);
+  import "DPI-C" function void lve_model_mic_value(input int unsigned session[4], input int dir,
+                                                   input int length,
+                                                   input byte unsigned message[2048],
+                                                   output int unsigned mic[2]);
 
   localparam int BEAT_CLASS_SHIFT = 8;  // class field of the model's beat flags
 
@@ -33,6 +37,20 @@ package lve_link_pkg;
   localparam int PID_BCAST = 16'h0FFF;
   localparam int PID_OTHER_ENCRYPT = 16'h0103;
   localparam int PID_OTHER_CLEAR = 16'h0233;
+
+  // Management crypto
+  localparam int MC_TARGET = 'h180;
+  localparam int MC_MSG = 'h184;
+  localparam int MC_CTX0 = 'h188;
+  localparam int MIC0 = 'h198;
+  localparam int MIC1 = 'h19C;
+  localparam int MC_RESULT = 'h1A0;
+  localparam int MIC_FAILS = 'h1A4;
+  localparam int MSG_BASE = 'h800;
+  localparam int OP_SK_LOAD = 8;
+  localparam int OP_DERIVE = 9;
+  localparam int OP_MIC_GEN = 10;
+  localparam int OP_MIC_CHECK = 11;
 
   function automatic string engine_name(int engine);
     return engine == OLT ? "OLT" : "ONU";
@@ -133,6 +151,8 @@ package lve_link_pkg;
   // Every write that the engine accepts also goes to the engine's model instance.
   class link_apb extends lve_apb_bus;
     int instance_index;
+    int entry;  // CMD_ENTRY as last written
+    int unicast_key_loads;  // key loads that wrote a unicast data key over the bus
 
     function new(virtual lve_apb_if vif, int instance_index);
       super.new(vif, {engine_name(instance_index), " APB"});
@@ -151,6 +171,10 @@ package lve_link_pkg;
       if (write && !slverr) begin
         lve_model_select(instance_index);
         lve_model_write(address, data);
+        if (address == reg_addr("CMD_ENTRY")) entry = data;
+        if (address == reg_addr("CMD") && data[3:0] == 4'(lve_reg("OP_KEY_LOAD")) &&
+            (entry & 'h100) == 0)
+          unicast_key_loads++;
       end
     endfunction
   endclass
@@ -187,6 +211,85 @@ package lve_link_pkg;
       if (expect_result >= 0)
         link_log::check(expected == expect_result, {what, " model result"},
                         $sformatf("%0d", expect_result), $sformatf("%0d", expected));
+    endtask
+
+    // MANAGEMENT CRYPTO
+    // The arguments go over the bus, and so to the model instance, before the CMD write.
+    task mc_command(int opcode, string what, output int result, input int expect_result = -1);
+      int expected, read_word, status;
+      what = $sformatf("%s %s", engine_name(index), what);
+      lve_model_select(index);
+      expected = lve_model_command(opcode, 0, 0, 0, '0, 0, read_word);
+      apb.command_issue(lve_reg_cmd(opcode, 0), {what, " CMD write"}, what, status);
+      result = lve_reg_cmd_result(status);
+      commands++;
+      link_log::check(lve_reg_cmd_done(status) != 0, {what, " done"}, "1",
+                      $sformatf("CMD_STATUS 0x%08h", status));
+      link_log::check(result == expected, {what, " result"}, $sformatf("%0d", expected),
+                      $sformatf("%0d", result));
+      if (expect_result >= 0)
+        link_log::check(expected == expect_result, {what, " model result"},
+                        $sformatf("%0d", expect_result), $sformatf("%0d", expected));
+    endtask
+
+    task target(int onu, int slot = 0);
+      apb.write(MC_TARGET, ((onu & 'h7F) << 8) | ((slot & 1) << 16));
+    endtask
+
+    task session_load(int onu, logic [127:0] session);
+      int result;
+      target(onu);
+      for (int word = 0; word < 4; word++)
+        apb.write(reg_addr($sformatf("KEY%0d", word)), lve_reg_key_word(session, word));
+      mc_command(OP_SK_LOAD, $sformatf("session-key load of ONU %0d", onu), result,
+                 lve_reg("RES_OK"));
+    endtask
+
+    // The context fills bytes 1 to 15 of the derivation block, after the label.
+    task derive(int onu, int slot, logic [119:0] context_bytes);
+      int result;
+      logic [127:0] block = {8'h00, context_bytes};
+      target(onu, slot);
+      for (int word = 0; word < 4; word++) apb.write(MC_CTX0 + 4 * word, block[127-32*word-:32]);
+      mc_command(OP_DERIVE, $sformatf("derive into ONU %0d slot %c", onu, slot ? "B" : "A"),
+                 result, lve_reg("RES_OK"));
+    endtask
+
+    task message(int onu, int dir, bit mic8, byte unsigned text[$]);
+      target(onu);
+      apb.write(MC_MSG, text.size() | (dir << 16) | (int'(mic8) << 20));
+      for (int word = 0; word < (text.size() + 3) / 4; word++) begin
+        logic [31:0] value = '0;
+        for (int lane = 0; lane < 4; lane++)
+          if (4 * word + lane < text.size()) value[31-8*lane-:8] = text[4*word+lane];
+        apb.write(MSG_BASE + 4 * word, value);
+      end
+    endtask
+
+    // MIC0 in [63:32] and MIC1 in [31:0], as the engine gives them after the command.
+    task mic_generate(int onu, int dir, bit mic8, byte unsigned text[$], output logic [63:0] mic);
+      int result, value;
+      int unsigned model_value;
+      string what = $sformatf("MIC generate of %0d bytes on %s", text.size(), line_name(dir));
+      message(onu, dir, mic8, text);
+      mc_command(OP_MIC_GEN, what, result, lve_reg("RES_OK"));
+      for (int word = 0; word < 2; word++) begin
+        apb.read(word ? MIC1 : MIC0, value);
+        mic[63-32*word-:32] = value;
+        lve_model_select(index);
+        void'(lve_model_read(word ? MIC1 : MIC0, model_value));
+        link_log::check_value($sformatf("%s %s MIC%0d", engine_name(index), what, word),
+                              model_value, mic[63-32*word-:32]);
+      end
+    endtask
+
+    task mic_check(int onu, int dir, bit mic8, byte unsigned text[$], logic [63:0] mic,
+                   int expect_result, output int result);
+      string what = $sformatf("MIC check of %0d bytes on %s", text.size(), line_name(dir));
+      message(onu, dir, mic8, text);
+      apb.write(MIC0, mic[63:32]);
+      apb.write(MIC1, mic[31:0]);
+      mc_command(OP_MIC_CHECK, what, result, expect_result);
     endtask
 
     task wait_ready(int limit = 5000);

@@ -126,6 +126,10 @@ module lve_link_top;
   int              unicast_keys[$];
   int              bcast_keys[$];
   int              bcast_rekeys;
+  int              derived_keys;
+  int              mics_passed;
+  int              mics_refused;
+  logic [127:0]    session_key;
   longint unsigned cycle_limit = 400000;
 
   function automatic longint unsigned newest_count();
@@ -152,8 +156,18 @@ module lve_link_top;
     onu.command(opcode, port_id, onu_entry, key, frame, result, lve_reg("RES_OK"));
   endtask
 
+  // Both ends derive the unicast key from their shared session key and one context, which
+  // names neither the port nor the ONU.
+  task automatic derive_unicast(int slot);
+    logic [119:0] context_bytes = 120'(random_key());
+    olt.derive(ONU_AT_OLT, slot, context_bytes);
+    onu.derive(0, slot, context_bytes);
+    derived_keys++;
+  endtask
+
   // A key in both engines, then a switch to it announced far enough ahead for both ends, whose
-  // confirmed counts lag the builders' by less than a frame.
+  // confirmed counts lag the builders' by less than a frame. A unicast key is derived, and a
+  // broadcast key, which has no session key, is loaded.
   task automatic switch_key(bit bcast, int index);
     int slot = 1 - (bcast ? bcast_slot : unicast_slot);
     int olt_entry = lve_reg_entry(bcast ? 0 : ONU_AT_OLT, bcast, 0, slot);
@@ -163,7 +177,8 @@ module lve_link_top;
     longint unsigned frame;
     if (bcast) context_name = "broadcast";
     wait_frame(index);
-    both(lve_reg("OP_KEY_LOAD"), 0, olt_entry, onu_entry, key, 0);
+    if (bcast) both(lve_reg("OP_KEY_LOAD"), 0, olt_entry, onu_entry, key, 0);
+    else derive_unicast(slot);
     line.slot_key[bcast ? CTX_BCAST : CTX_UNICAST][slot] = key_serial;
     if (bcast) bcast_keys.push_back(key_serial);
     else unicast_keys.push_back(key_serial);
@@ -204,17 +219,67 @@ module lve_link_top;
     olt.command(insert, PID_OTHER_ENCRYPT, lve_reg_entry(OTHER_ONU, 0, 1, 0), '0, 0, result, ok);
     olt.command(insert, PID_OTHER_CLEAR, lve_reg_entry(OTHER_ONU, 0, 0, 0), '0, 0, result, ok);
 
+    // session keys: one shared by the OLT's ONU 5 and the ONU's own context, one for ONU 3
+    session_key = random_key();
+    olt.session_load(ONU_AT_OLT, session_key);
+    onu.session_load(0, session_key);
+    olt.session_load(OTHER_ONU, random_key());
+
     // slot A of each context
-    key = random_key();
-    both(load, 0, lve_reg_entry(ONU_AT_OLT, 0, 0, 0), lve_reg_entry(0, 0, 0, 0), key, 0);
+    derive_unicast(0);
     line.slot_key[CTX_UNICAST][0] = key_serial;
     unicast_keys.push_back(key_serial++);
     key = random_key();
     both(load, 0, lve_reg_entry(0, 1, 0, 0), lve_reg_entry(0, 1, 0, 0), key, 0);
     line.slot_key[CTX_BCAST][0] = key_serial;
     bcast_keys.push_back(key_serial++);
-    olt.command(load, 0, lve_reg_entry(OTHER_ONU, 0, 0, 0), random_key(), 0, result, ok);
+    olt.derive(OTHER_ONU, 0, 120'(random_key()));
     line.slot_key[CTX_OTHER][0] = key_serial++;
+  endtask
+
+  // MESSAGE INTEGRITY
+  // A MIC made at one end checks at the other, and fails there once one bit of the message is
+  // flipped. The MIC must also equal the one that the model computes from the session key.
+  task automatic mic_exchange(int dir);
+    link_engine near_end = dir == DS ? olt : onu;
+    link_engine far_end = dir == DS ? onu : olt;
+    int near_end_onu = dir == DS ? ONU_AT_OLT : 0;
+    int far_end_onu = dir == DS ? 0 : ONU_AT_OLT;
+    int length = $urandom_range(3) == 0 ? $urandom_range(16, 1) : $urandom_range(300, 17);
+    bit mic8 = $urandom_range(1);
+    byte unsigned text[$];
+    byte unsigned buffer[2048];
+    int unsigned session[4];
+    int unsigned expected[2];
+    logic [63:0] mic;
+    int result, position, fails_before, fails;
+    int unsigned model_fails;
+    string what = $sformatf("%s MIC of %0d bytes, %0d-byte tag", line_name(dir), length,
+                            mic8 ? 8 : 4);
+
+    for (int index = 0; index < length; index++) text.push_back(8'($urandom()));
+    foreach (buffer[index]) buffer[index] = index < length ? text[index] : 8'h00;
+    for (int word = 0; word < 4; word++) session[word] = session_key[127-32*word-:32];
+    lve_model_mic_value(session, dir, length, buffer, expected);
+
+    near_end.mic_generate(near_end_onu, dir, mic8, text, mic);
+    link_log::check_value({what, " against the session key"},
+                          {expected[0], mic8 ? expected[1] : 32'h0}, mic);
+    far_end.mic_check(far_end_onu, dir, mic8, text, mic, lve_reg("RES_OK"), result);
+    if (result == lve_reg("RES_OK")) mics_passed++;
+
+    far_end.apb.read(MIC_FAILS, fails_before);
+    position = $urandom_range(8 * length - 1);
+    text[position/8][position%8] = !text[position/8][position%8];
+    far_end.mic_check(far_end_onu, dir, mic8, text, mic, int'(RES_MIC_MISMATCH), result);
+    if (result == int'(RES_MIC_MISMATCH)) mics_refused++;
+    far_end.apb.read(MIC_FAILS, fails);
+    lve_model_select(far_end.index);
+    void'(lve_model_read(MIC_FAILS, model_fails));
+    link_log::check_value({what, " MIC_FAILS after the mismatch"}, fails_before + 1, fails);
+    link_log::check_value({what, " MIC_FAILS of the model"}, model_fails, fails);
+    link_log::note($sformatf("%s: %016h at %s, checked at %s", what, mic,
+                             engine_name(near_end.index), engine_name(far_end.index)));
   endtask
 
   task automatic check_counters(link_engine engine);
@@ -291,6 +356,11 @@ module lve_link_top;
     link_log::check(model_frags(ONU, DS, "CLASS_PORT_ID") > 0,
                     "other ONUs' fragments filtered at the ONU", "some", "none");
     link_log::check_value("broadcast rekeys", 3, bcast_rekeys);
+    link_log::check_value("unicast keys derived at both ends", unicast_keys.size(), derived_keys);
+    link_log::check_value("unicast key loads at the OLT", 0, olt.apb.unicast_key_loads);
+    link_log::check_value("unicast key loads at the ONU", 0, onu.apb.unicast_key_loads);
+    link_log::check_value("MICs checked at the far end", 2, mics_passed);
+    link_log::check_value("MICs refused after a flip", 2, mics_refused);
     foreach (unicast_keys[index]) begin
       int key = unicast_keys[index];
       for (int dir = 0; dir < 2; dir++)
@@ -411,6 +481,8 @@ module lve_link_top;
     switch_key(1'b1, 3);
     switch_key(1'b0, 10);
     switch_key(1'b1, 11);
+    mic_exchange(DS);
+    mic_exchange(US);
     switch_key(1'b0, 18);
     switch_key(1'b1, 19);
     if (frames >= 40) switch_key(1'b0, 34);
