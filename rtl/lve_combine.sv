@@ -100,7 +100,8 @@ module lve_combine #(
     beat.odd = HALF_BLOCKS && held_odd;
   end
 
-  assign unused_lanes = ^{beat_i.data >> PAYLOAD_W, beat_i.keep >> LANES};
+  // The pad bit keeps the shift inside the operand where the beat fills the lanes.
+  assign unused_lanes = ^{{1'b0, beat_i.data} >> PAYLOAD_W, {1'b0, beat_i.keep} >> LANES};
 
   lve_ram_1r1w #(
       .DEPTH(FIFO_DEPTH),
