@@ -9,3 +9,5 @@ FORMAL_JOBS += dv/formal/combine.sby
 FORMAL_JOBS += dv/formal/combine_onu.sby
 FORMAL_JOBS += dv/formal/combine_25g.sby
 FORMAL_JOBS += dv/formal/ecc.sby
+FORMAL_JOBS += dv/formal/sk_ecc.sby
+FORMAL_JOBS += dv/formal/mc_bound.sby
