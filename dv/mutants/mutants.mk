@@ -37,3 +37,16 @@ mutant-proofs:
 	  then echo "$$id: proved equivalent"; \
 	  else echo "$$id: not proved, see build/mutants/$$id-eqy.log"; status=1; fi; \
 	done; exit $$status
+
+# MANAGEMENT CRYPTO TEST
+# The access test of key derivation and message integrity on the smoke
+# build, which the rows of the management register decode name.
+TESTS += top_smoke_mc_access
+top_smoke_mc_access_FILES := dv/tb/tb_smoke.f
+top_smoke_mc_access_TOP := lve_tb_top
+top_smoke_mc_access_SEEDS := 1
+top_smoke_mc_access_DPI_SRCS := $(TB_MODEL_SRCS)
+top_smoke_mc_access_DPI_CFLAGS := -Iinclude -Idv/model
+top_smoke_mc_access_DPI_LIBS := -lcrypto
+top_smoke_mc_access_PLUSARGS := +LVE_TEST=mc_access +SEED=1
+top_smoke_mc_access_SIM_ONLY := yes
