@@ -11,3 +11,9 @@ FORMAL_JOBS += dv/formal/combine_25g.sby
 FORMAL_JOBS += dv/formal/ecc.sby
 FORMAL_JOBS += dv/formal/sk_ecc.sby
 FORMAL_JOBS += dv/formal/mc_bound.sby
+
+# SIMULATION OF THE SESSION-KEY CODE PROPERTIES
+TESTS += sk_ecc
+sk_ecc_FILES := dv/formal/sk_ecc.f
+sk_ecc_TOP := tb_lve_sk_ecc
+sk_ecc_SEEDS := 1 2

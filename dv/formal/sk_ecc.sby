@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top lve_sk_ecc_formal lve_pkg.sv lve_ecc_enc.sv lve_ecc_dec.sv sk_ecc.sv
+read_slang -D FORMAL --top lve_sk_ecc_formal lve_pkg.sv lve_ecc_enc.sv lve_ecc_dec.sv sk_ecc.sv
 prep -top lve_sk_ecc_formal
 
 [files]

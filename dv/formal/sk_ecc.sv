@@ -1,4 +1,10 @@
 // Proof that the session-key store code corrects one flip, detects two and refuses another row's check bits.
+`ifdef FORMAL
+`define LVE_SK_ECC_FAILED
+`else
+`define LVE_SK_ECC_FAILED else failures++
+`endif
+
 module lve_sk_ecc_formal
   import lve_pkg::*;
 (
@@ -136,38 +142,47 @@ module lve_sk_ecc_formal
   );
 
   // PROPERTIES
+  // In simulation each failed check is also counted for the bench.
+`ifndef FORMAL
+  int failures = 0;
+`endif
   logic [1:0] half_a;
 
   assign half_a = 2'b01 << pos_a_i[0];
 
   full_rank_a :
-  assert property (@(posedge clk_i) ROW_MAP_RANK == SK_ROW_W);
+  assert property (@(posedge clk_i) ROW_MAP_RANK == SK_ROW_W) `LVE_SK_ECC_FAILED;
 
   no_flip_a :
   assert property (@(posedge clk_i) state[CLEAN] == ECC_CLEAN && halves[CLEAN] == '0
-      && key[CLEAN] == key_i && fixed[CLEAN] == code);
+      && key[CLEAN] == key_i && fixed[CLEAN] == code) `LVE_SK_ECC_FAILED;
 
   single_flip_a :
   assert property (@(posedge clk_i) state[SINGLE] == ECC_CORRECTED && halves[SINGLE] == half_a
-      && key[SINGLE] == key_i && fixed[SINGLE] == code);
+      && key[SINGLE] == key_i && fixed[SINGLE] == code) `LVE_SK_ECC_FAILED;
 
   // An uncorrectable read changes no bit.
   double_same_half_a :
   assert property (@(posedge clk_i) state[SAME_HALF] == ECC_UNCORRECTABLE
-      && halves[SAME_HALF] == half_a && fixed[SAME_HALF] == read_code[SAME_HALF]);
+      && halves[SAME_HALF] == half_a && fixed[SAME_HALF] == read_code[SAME_HALF])
+  `LVE_SK_ECC_FAILED;
 
   double_two_halves_a :
   assert property (@(posedge clk_i) state[TWO_HALVES] == ECC_CORRECTED
-      && halves[TWO_HALVES] == 2'b11 && key[TWO_HALVES] == key_i && fixed[TWO_HALVES] == code);
+      && halves[TWO_HALVES] == 2'b11 && key[TWO_HALVES] == key_i && fixed[TWO_HALVES] == code)
+  `LVE_SK_ECC_FAILED;
 
   other_row_a :
   assert property (@(posedge clk_i) state[OTHER_ROW] == ECC_UNCORRECTABLE
-      && halves[OTHER_ROW] != '0 && fixed[OTHER_ROW] == code);
+      && halves[OTHER_ROW] != '0 && fixed[OTHER_ROW] == code) `LVE_SK_ECC_FAILED;
 
   // A read that is not uncorrectable leaves a codeword of its row that
   // carries the key the read gave.
   closure_a :
   assert property (@(posedge clk_i) state[ANY] == ECC_UNCORRECTABLE
-      || (reread_state == ECC_CLEAN && reread_key == key[ANY] && reread_code == fixed[ANY]));
+      || (reread_state == ECC_CLEAN && reread_key == key[ANY] && reread_code == fixed[ANY]))
+  `LVE_SK_ECC_FAILED;
 
 endmodule
+
+`undef LVE_SK_ECC_FAILED

@@ -1,0 +1,3 @@
+-F ../../rtl/lve.f
+sk_ecc.sv
+sk_ecc_tb.sv
