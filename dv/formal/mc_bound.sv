@@ -313,7 +313,8 @@ module lve_mc_bound_formal
   assign waiting = state inside {S_SUBKEY, S_DERIVE, S_MIC_KEY};
 
   core_count_a :
-  assert property (@(posedge clk_i) !rst_ni || !running || since_start_q == 8'(u_core.step_q) + 8'd1);
+  assert property (@(posedge clk_i) !rst_ni || !running
+      || since_start_q == 8'(u_core.step_q) + 8'd1);
   core_done_a :
   assert property (@(posedge clk_i) !rst_ni || !u_core.done_q || since_start_q == 8'(CORE_CYCLES));
   core_step_a :

@@ -1,4 +1,4 @@
-// Proof that the session-key store code corrects one flip, detects two and refuses another row's check bits.
+// Proof that the session-key row code corrects one flip, detects two and refuses another row's check bits.
 `ifdef FORMAL
 `define LVE_SK_ECC_FAILED
 `else
@@ -10,7 +10,7 @@ module lve_sk_ecc_formal
 (
     input logic                  clk_i,
     input logic [     KEY_W-1:0] key_i,
-    input logic [  SK_ROW_W-1:0] row_i,        // every 10-bit row, including those above a build's rows
+    input logic [  SK_ROW_W-1:0] row_i,        // any 10-bit row, also above a build's rows
     input logic [  SK_ROW_W-1:0] other_row_i,
     input logic [ ECC_POS_W-1:0] pos_a_i,      // single flip, and a pair in one half with b
     input logic [ ECC_POS_W-1:0] pos_b_i,
