@@ -14,8 +14,3 @@ lint_off -rule SYNCASYNCNET -file "*dv/lint/lve_top_smoke.sv" -match "*'rst_ni'*
 // the name of that output in the wrappers where the build receives on it.
 lint_off -rule SYNCASYNCNET -file "*dv/lint/lve_top_smoke.sv" -match "*'s_us_tready_o'*"
 lint_off -rule SYNCASYNCNET -file "*rtl/lve_top_onu.sv" -match "*'s_ds_tready_o'*"
-
-// The package's CONTEXT_W is the width of a derivation context. The switch
-// scheduler keeps a local of the same name for its own context record, and
-// inside that module the local one is meant.
-lint_off -rule VARHIDDEN -file "*rtl/lve_switch_sched.sv" -match "*'CONTEXT_W'*"
