@@ -50,3 +50,13 @@ top_smoke_mc_access_DPI_CFLAGS := -Iinclude -Idv/model
 top_smoke_mc_access_DPI_LIBS := -lcrypto
 top_smoke_mc_access_PLUSARGS := +LVE_TEST=mc_access +SEED=1
 top_smoke_mc_access_SIM_ONLY := yes
+
+TESTS += top_smoke_mc_ecc
+top_smoke_mc_ecc_FILES := dv/tb/tb_smoke.f
+top_smoke_mc_ecc_TOP := lve_tb_top
+top_smoke_mc_ecc_SEEDS := 1
+top_smoke_mc_ecc_DPI_SRCS := $(TB_MODEL_SRCS)
+top_smoke_mc_ecc_DPI_CFLAGS := -Iinclude -Idv/model
+top_smoke_mc_ecc_DPI_LIBS := -lcrypto
+top_smoke_mc_ecc_PLUSARGS := +LVE_TEST=mc_ecc +SEED=1
+top_smoke_mc_ecc_SIM_ONLY := yes
