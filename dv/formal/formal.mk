@@ -11,6 +11,7 @@ FORMAL_JOBS += dv/formal/combine_25g.sby
 FORMAL_JOBS += dv/formal/ecc.sby
 FORMAL_JOBS += dv/formal/sk_ecc.sby
 FORMAL_JOBS += dv/formal/mc_bound.sby
+FORMAL_JOBS += dv/formal/mc_bound_onu.sby
 
 # SIMULATION OF THE SESSION-KEY CODE PROPERTIES
 TESTS += sk_ecc

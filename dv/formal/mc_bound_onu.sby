@@ -1,0 +1,18 @@
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -G ONUS=1 --top lve_mc_bound_formal lve_pkg.sv lve_aes_sbox.sv lve_aes_round.sv lve_aes_core.sv lve_cmac.sv mc_bound.sv
+prep -top lve_mc_bound_formal
+
+[files]
+rtl/lve_pkg.sv
+rtl/lve_aes_sbox.sv
+rtl/lve_aes_round.sv
+rtl/lve_aes_core.sv
+rtl/lve_cmac.sv
+dv/formal/mc_bound.sv
