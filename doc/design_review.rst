@@ -326,7 +326,8 @@ The covering tests are make targets, or a case inside one.
        and 5 at 10G.
      - ``test-25g-merge_worst`` (in ``coverage-25g``); ``test-top-merge_worst``;
        ``test-ks_sched`` 25G phases; ``make load-25g``; the merge search
-       ``dv/unit/port_ctrl/merge_wait.c`` (by hand)
+       ``dv/unit/port_ctrl/merge_wait.c`` (``make bounds``); ``test-port_merge`` (the search's worst
+       sequence replayed)
    * - G2
      - 8-byte receive fragments at the 25G contract rate start 18 packets in
        the 48 cycles before the first one leaves, so 16 receive records,
@@ -345,7 +346,7 @@ The covering tests are make targets, or a case inside one.
        line bytes of any window of cycles, and the testbench checks every
        25G receive input against it. The transmit backlog of 48 was checked
        against receive at that bound by a cycle model of the keystream path
-       (``dv/unit/ks_sched/admission.c``, by hand), which is a search, not a
+       (``dv/unit/ks_sched/admission.c``, ``make bounds``), which is a search, not a
        proof.
      - ``test-ks_sched`` 25G phases (every receive port at its window
        bound); ``make load-25g``; the window check of ``lve_tb_line_check``

@@ -646,8 +646,9 @@ A background scrub visits the rows from 0 up, one row every ``max(N, 4)``
 cycles, where ``N`` is ECC_CTRL.interval (0 acts as 1), and counts a pass
 in SK_SCRUB_PASSES after it has visited the last row. It visits only while
 no command of opcodes 8 to 11 or zeroize is in the unit and ECC_CTRL.enable
-is set, and it holds its place otherwise. A visit to a row that is not valid
-reads and counts nothing. A visit to a valid row is a scrub step of at most
+is set, and it holds its place otherwise. A visit to a row that is not valid,
+or poisoned, reads and counts nothing. A zeroize does not move the scrub,
+which goes on from its row. A visit to a valid row is a scrub step of at most
 4 cycles: it reads the row, checks it, and writes the corrected codeword
 back when the read is corrected, or poisons the row when it is
 uncorrectable. A poisoned row is not read again.
@@ -665,6 +666,8 @@ Counting:
   the scrub. A row with one flipped bit per half is repaired by the first
   read and counted once.
 * SK_UNCORR adds one for each poisoning, so once per row and load.
+* SK_LAST of a poisoning names every half that had an error, the corrected
+  one included.
 * Both saturate at 2^32 - 1. Each counted event sets SK_LAST and
   IRQ_STATUS[14] (corrected) or [15] (poisoned), as key store events do.
   Which of a command and the scrub reads a flipped row first is free, and so
@@ -759,7 +762,15 @@ The one exception is a secure privileged zeroize CMD write while a MIC
 generate or MIC check runs. It is accepted: the message command ends at once
 with result aborted (shown in MC_RESULT, and MIC0, MIC1 and MIC_FAILS are not
 changed), the core is cleared, and the zeroize runs as usual. CMD_STATUS then
-shows the zeroize.
+shows the zeroize. A zeroize CMD write accepted in the cycle in which the
+MIC command ends inside the unit also gives aborted, so a zeroize accepted
+while CMD_STATUS shows a MIC command busy always ends it with aborted. The
+aborted command sets no bit of its own in IRQ_STATUS, and the zeroize sets
+[13] when it ends. A zeroize CMD write that names an absent port, or that is
+not secure privileged, ends with PSLVERR during a MIC command as during any
+other. MC_RESULT also records a command of opcodes 8 to 11 that ends with bad
+argument at its CMD write. The read-only registers from 0x1A0 to 0x1B4 keep
+the ordinary access rules.
 
 While a message command runs, and while the buffer is cleared out of reset,
 every access to the buffer ends with PSLVERR and has no effect. A write to
@@ -779,9 +790,9 @@ session-key load       16 cycles
 key derive             60 cycles more than a key load of the same slot
 MIC, ``n`` bytes       ``120 + 24 * ceil(n / 16)`` cycles: 192 for 48 bytes,
                        3,192 for 2,048 bytes
-zeroize                when the port's key sweep has ended and, at most
-                       ``ONUs + 8`` cycles after the CMD write, its session
-                       rows have been overwritten
+zeroize                when the port's key sweep has ended and its session
+                       rows have been overwritten, which takes at most
+                       ``ONUs + 8`` cycles after the CMD write
 =====================  ====================================================
 
 These hold with the fragment path idle or at full load, because the unit

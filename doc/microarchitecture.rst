@@ -486,7 +486,7 @@ Merge wait and latency
 
 The merge wait of an op is counted from the first cycle its lane could pop
 it. We bounded it by an exhaustive search of the merge's states under the rate
-contract (``dv/unit/port_ctrl/merge_wait.c``, run by hand): transmit ops at
+contract (``dv/unit/port_ctrl/merge_wait.c``, ``make bounds``): transmit ops at
 least 2 cycles apart, marks included, receive ops at least 3 cycles apart and
 at most one every 3.41 cycles, one command of the port at a time, a command
 after the previous one by 10 cycles and a key load by 17, and a repair offered
@@ -681,12 +681,15 @@ slack. A transmit port-direction that loses a grant cannot take two in the
 next cycle, so the lost cycle stays lost until its requests run dry. We
 therefore took one cycle out of the path from the decision to the pipelines
 (the CB generator's request register) in every build, and let a transmit op
-that has waited more than 5 cycles go ahead of receive in the merge. Each op
-keeps the low 4 bits of its push cycle in its op queue for that. Under the
+that has waited more than 5 cycles go ahead of receive in the merge. The merge
+ages the transmit head by its lane's recent pushes. The head has waited
+more than 5 cycles exactly when the lane holds more ops than it took in the
+last 6 cycles, which holds for a wait of any length, so a head held behind
+commands or a closed merge keeps its rank. Under the
 10G contract a transmit op never waits that long, so the 10G builds merge as
 before.
 
-The merge search (``dv/unit/port_ctrl/merge_wait.c``, run by hand) takes the
+The merge search (``dv/unit/port_ctrl/merge_wait.c``, ``make bounds``) takes the
 25G receive contract as a bucket of line bytes with receive ops at least 2
 cycles apart, and keeps a repair offered whenever the merge is free and
 commands at their fastest spacing.
@@ -735,7 +738,7 @@ the room.
 
 We found no closed bound that is both safe and loose enough for line rate,
 so the value rests on a cycle model of the 25G keystream path
-(``dv/unit/ks_sched/admission.c``, run by hand). It models the intake's
+(``dv/unit/ks_sched/admission.c``, ``make bounds``). It models the intake's
 admission, the tick and decision timing at the worst merge waits (7 and 3),
 the CB generators, the scheduler's queues, its ranking, receive discards and
 the backlog. Every transmit port offers a beat whenever it may, in fragments
