@@ -265,6 +265,70 @@ near offset 0. The lost frame keeps the fragment end of that frame, so its
 first fragment fails the descriptor check and the later ones reach the frame
 check. The test requires a frame error for every lost mark.
 
+Key derivation and message integrity tests
+------------------------------------------
+
+The management commands have seven top-level tests of their own
+(``dv/tb/lve_tb_mc_pkg.sv``). They run in the simulator on every build
+(``make test-top-NAME``, ``test-onu-NAME``, ``test-25g-NAME``) and in the
+Verilator coverage builds. Results, MICs, counts and interrupt bits come from
+the model, and the testbench also checks each against its own AES-CMAC
+(checked on the RFC 4493 examples) and its own record of the session rows, so
+a slip of the model shows as a disagreement.
+
+==========  ===================================================================
+test        stimulus and own checks
+==========  ===================================================================
+mc_keys     session-key load and derive into slots A and B, with the key
+            load's refusals reached through a derive (in use, pending,
+            grace), traffic under derived keys, a switch onto a derived key
+            with traffic across it, a derive with no session key, and a
+            broadcast context or an absent ONU or port as bad argument
+mc_mic      MIC generate and check at lengths from 0 to 2,048 bytes, both
+            MIC lengths and directions, a one-bit mismatch in the message,
+            the MIC, the direction and the length, MIC_FAILS and
+            IRQ_STATUS[16], buffer and MIC0 accesses during a message command
+mc_access   non-secure and unprivileged accesses to every new register, the
+            buffer and opcodes 5 to 11, a non-secure rewrite of each argument
+            before a secure CMD write, and key loads and session-key loads
+            with the key registers not all written
+mc_zeroize  a zeroize under traffic followed by a derive (no session key), and
+            zeroize CMD writes at several points of a MIC command (aborted,
+            then the zeroize completes)
+mc_reset    a reset in the middle of a derive and of a MIC, an access in the
+            first cycle after the reset ends, and every session key gone after
+            it
+mc_ecc      single and double flips in session rows through the backdoor,
+            found by a command or by the scrub, SK_CORR, SK_UNCORR, SK_LAST,
+            SK_PASSES and IRQ bits 14 and 15 against the model's bounds, the
+            length of a scrub pass, and an ECC_INJECT[28] armed load
+mc_timing   a derive against a key load of the same slot, and MICs of 48 and
+            2,048 bytes, with the fragment path idle and at full load
+==========  ===================================================================
+
+The backdoor reaches the session rows at
+``dut.u_mc_unit.u_sk_store.u_ram`` (the macros' arrays, or the flop row of the
+ONU build) and is compiled in by ``+define+LVE_TB_SK_BACKDOOR`` in the file
+lists. The existing tests write KEY0 to KEY3 and the CMD writes of opcodes 5
+to 11 as secure privileged accesses, and every key load writes all four key
+registers.
+
+The management crypto unit has a testbench of its own (``dv/unit/mc``,
+``make test-mc`` at the smoke configuration with 128 session rows in macros,
+``make test-mc_onu`` at the ONU's one row in flops). Expected keys and MICs
+come from the model over DPI-C. It runs every message length of the plan (0,
+1, 15, 16, 17, 48, 2,047 and 2,048) with both MIC lengths and directions, a
+one-bit mismatch in each of message, MIC, direction and length, back-to-back
+commands, single and double flips found first by a command and first by the
+scrub, a session-key load, a zeroize and a derive requested in each cycle of
+a scrub step that repairs their row, a zeroize aborting a MIC at several
+points, a reset in the middle of a load, and the self-test with the buffer
+cleared. It measures each command's cycles against the specification's
+budgets less the register block's 2 cycles. ``make test-mc-k2fault`` builds
+the same testbench on a copy of the RTL in which the line that doubles K1
+into K2 is replaced, and passes only if the self-test fails there. This is a
+deliberate test bug on a copy, never a switch in the product.
+
 Link test
 ---------
 
