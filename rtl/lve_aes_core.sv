@@ -17,21 +17,11 @@ module lve_aes_core
   localparam int unsigned LAST_STEP = 2 * ROUNDS;  // the final round's output is there
   localparam int unsigned STEP_W = $clog2(LAST_STEP + 1);
 
-  function automatic logic [7:0] round_const(logic [STEP_W-1:0] step);
-    unique case (step >> 1)
-      0: return 8'h01;
-      1: return 8'h02;
-      2: return 8'h04;
-      3: return 8'h08;
-      4: return 8'h10;
-      5: return 8'h20;
-      6: return 8'h40;
-      7: return 8'h80;
-      8: return 8'h1b;
-      9: return 8'h36;
-      default: return 8'h00;
-    endcase
-  endfunction
+  // Rows past the tenth round are never selected.
+  localparam logic [7:0] ROUND_CONST[2 ** (STEP_W - 1)] = '{
+      8'h01, 8'h02, 8'h04, 8'h08, 8'h10, 8'h20, 8'h40, 8'h80,
+      8'h1b, 8'h36, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00
+  };
 
   // CONTROL
   // Step s is the cycle s after the input register was loaded. The round takes its input on
@@ -118,7 +108,7 @@ module lve_aes_core
   ) u_round (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .round_const_i(round_const(step_q)),
+      .round_const_i(ROUND_CONST[step_q[STEP_W-1:1]]),
       .final_i      (step_q == STEP_W'(LAST_STEP - 1)),
       .clear_i      (clear_i || !running_q || last_step),
       .in_valid_i   (running_q && !step_q[0]),

@@ -614,6 +614,11 @@ module lve_cmac
 
   buffer_owner_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) buf_req_o |-> buf_locked_o);
+
+  // The buffer fetch of a block ends before the core does, so the wait for the buffer in
+  // S_MESSAGE is never taken. It stays for a slower buffer.
+  core_never_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !core_idle_q);
 `endif
 
 endmodule

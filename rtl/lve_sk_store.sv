@@ -470,15 +470,18 @@ module lve_sk_store
 
   read_response_time_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pending_q && op_q == SK_OP_READ |-> age_q < 4 || rsp_valid_o);
+    pending_q && op_q == SK_OP_READ |-> age_q < 3 || rsp_valid_o);
 
   write_response_time_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pending_q && op_q == SK_OP_WRITE |-> age_q < 3 || rsp_valid_o);
+    pending_q && op_q == SK_OP_WRITE |-> age_q < 2 || rsp_valid_o);
 
   zeroize_response_time_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pending_q && op_q == SK_OP_ZEROIZE |-> age_q < CFG.onus + 2 || rsp_valid_o);
+    pending_q && op_q == SK_OP_ZEROIZE |-> age_q < CFG.onus + 1 || rsp_valid_o);
+
+  response_not_first_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o |-> age_q != 0);
 
   key_only_with_read_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

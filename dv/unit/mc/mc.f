@@ -1,3 +1,4 @@
 -F ../../../rtl/lve.f
 -F ../../../rtl/lve_macros_sim.f
+../../formal/mc_bound.sv
 tb_lve_mc.sv
