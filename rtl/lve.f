@@ -4,6 +4,7 @@ lve_aes_round.sv
 lve_aes_core.sv
 lve_aes_sbox.sv
 lve_apb_mc.sv
+lve_apb_cmd.sv
 lve_apb_regs.sv
 lve_cb_gen.sv
 lve_clock_gate.sv

@@ -111,7 +111,6 @@ module lve_apb_regs
   localparam int unsigned FRAME_WORDS_W = FRAME_LEN_REG_W - 3;
   localparam logic [FRAME_WORDS_W-1:0] FRAME_LEN_RESET = FRAME_WORDS_W'(MAX_FRAME_LEN / 8);
   localparam logic [GRACE_W-1:0] GRACE_RESET = GRACE_W'(1);
-  localparam int unsigned KEY_WORDS = KEY_W / 32;
   localparam int unsigned IRQ_SELFTEST = 12;
   localparam int unsigned IRQ_CMD_DONE = 13;
   localparam int unsigned IRQ_CORRECTED = 14;
@@ -151,19 +150,6 @@ module lve_apb_regs
   logic arg_encrypt_q;
   logic arg_slot_q;
   logic [FCNT_W-1:0] arg_frame_q;
-  logic [31:0] key_q[KEY_WORDS];
-  logic [KEY_WORDS-1:0] key_written_q;
-  logic [CFG.ports-1:0] cmd_valid_q;
-  lve_cmd_t cmd_q;
-  logic [PORT_SEL_W-1:0] cmd_port_q;
-  lve_cmd_op_e cmd_op_q;  // as written to CMD
-  logic cmd_busy_q;
-  logic cmd_done_q;
-  lve_result_e cmd_result_q;
-  lve_result_e part_result_q;  // first result that was not ok, of the answers so far
-  logic port_wait_q;  // a port owes the running command its answer
-  logic unit_wait_q;  // the management unit owes it
-  logic [31:0] read_word_q;
   logic [STAT_W-1:0] cycles_q;
   logic [STAT_W-1:0] snap_cycles_q;
   logic [STAT_W-1:0] snap_pipe_q[CFG.pipelines];
@@ -177,13 +163,18 @@ module lve_apb_regs
   logic [1:0] inject_flip_q;
   logic [PORT_SEL_W-1:0] inject_port_q;
   logic inject_session_q;  // arms a session-key load instead of a key load
-  logic session_inject_used_q;  // the running session-key load took the arming
   logic [CFG.ports-1:0] inject_armed_q;  // one-hot, a present port only
   logic [CFG.ports-1:0][ECC_COUNT_W-1:0] corrected_q;
   logic [CFG.ports-1:0][ECC_COUNT_W-1:0] uncorrectable_q;
   lve_ecc_ev_t last_q[CFG.ports];
   logic [CFG.ports-1:0] last_recorded_q;
   logic [CFG.ports-1:0][ECC_COUNT_W-1:0] passes_q;
+
+  // COMMAND STATUS
+  logic cmd_busy;
+  logic cmd_done;
+  lve_result_e cmd_result;
+  logic [31:0] read_word;
 
   // DECODE
   logic mc_hit;
@@ -259,7 +250,7 @@ module lve_apb_regs
         17'd0, 5'(CFG.beat_bytes), 1'b0, CFG.role == ROLE_ONU, 4'(CFG.pipelines), 4'(CFG.ports)
       };
       ADDR_STATUS:
-      read_data = {27'd0, zeroizing_i, cmd_busy_q, selftest_fail_i, selftest_done_i, ready_i};
+      read_data = {27'd0, zeroizing_i, cmd_busy, selftest_fail_i, selftest_done_i, ready_i};
       ADDR_FRAME_LEN_DS: begin
         read_data = 32'({frame_len_ds_q, 3'b000});
         writable  = 1'b1;
@@ -285,7 +276,7 @@ module lve_apb_regs
         writable = 1'b1;
       end
       ADDR_CMD: writable = 1'b1;
-      ADDR_CMD_STATUS: read_data = {19'd0, cmd_result_q, 6'd0, cmd_done_q, cmd_busy_q};
+      ADDR_CMD_STATUS: read_data = {19'd0, cmd_result, 6'd0, cmd_done, cmd_busy};
       ADDR_CMD_PORT_ID: begin
         read_data = 32'(arg_port_id_q);
         writable  = 1'b1;
@@ -302,7 +293,7 @@ module lve_apb_regs
         read_data = 32'(arg_frame_q[FCNT_W-1:32]);
         writable  = 1'b1;
       end
-      ADDR_CMD_READ: read_data = read_word_q;
+      ADDR_CMD_READ: read_data = read_word;
       ADDR_KEY0, ADDR_KEY1, ADDR_KEY2, ADDR_KEY3: writable = 1'b1;
       ADDR_SNAP: writable = 1'b1;
       ADDR_SNAP_CYCLES_LO: read_data = snap_cycles_q[31:0];
@@ -349,18 +340,10 @@ module lve_apb_regs
     endcase
   end
 
-  // COMMAND DECODE
-  lve_cmd_op_e start_op;
-  logic start_mc;  // opcodes 8 to 11, arguments from the MC registers
-  logic start_message;
-  logic start_takes_key;
-  logic [PORT_SEL_W-1:0] start_port;
-  logic start_names_onu;
-  logic start_bad;
-  logic start_secure_only;
-  logic start_abort;  // a zeroize that ends the running MIC command
-  logic msg_busy;
+  // COMMAND WIRES
+  logic cmd_ended;
   logic cmd_refused;
+  logic msg_busy;
   logic [MC_PORT_W-1:0] mc_port;
   logic [ONU_W-1:0] mc_onu;
   logic mc_bcast;
@@ -372,35 +355,11 @@ module lve_apb_regs
   lve_result_e mc_result;
   logic sk_corrected;
   logic sk_poisoned;
-  logic mc_start;  // the CMD write sends the unit a request
+  logic mc_start;
+  lve_cmd_op_e start_op;
+  logic [MC_PORT_W-1:0] start_port;
   lve_ecc_inject_t session_inject;
   logic [KEY_W-1:0] key_words;
-
-  assign start_op = lve_cmd_op_e'(pwdata_i[3:0]);
-  assign start_message = (start_op == CMD_MIC_GEN) || (start_op == CMD_MIC_CHECK);
-  assign start_mc = (start_op == CMD_SK_LOAD) || (start_op == CMD_DERIVE) || start_message;
-  assign start_takes_key = (start_op == CMD_KEY_LOAD) || (start_op == CMD_SK_LOAD);
-  assign start_port = start_mc ? PORT_SEL_W'(mc_port) : pwdata_i[10:8];
-  assign start_names_onu = (start_op == CMD_CLS_INSERT) || (start_op == CMD_CLS_MODIFY)
-                         || (start_op == CMD_KEY_LOAD) || (start_op == CMD_ANNOUNCE);
-
-  // A build with fewer ONUs than the field can name refuses the others. The
-  // broadcast context keeps its own address, the broadcast bit, and has no session key.
-  assign start_bad = (32'(start_port) >= CFG.ports) || (start_op == CMD_NOP)
-                   || (32'(start_op) > 32'(CMD_MIC_CHECK))
-                   || (start_names_onu && !arg_bcast_q && (32'(arg_onu_q) >= CFG.onus))
-                   || (start_mc && (mc_bcast || (32'(mc_onu) >= CFG.onus)))
-                   || (start_message && (32'(mc_length) > MSG_BYTES))
-                   || (start_takes_key && (key_written_q != '1));
-
-  assign start_secure_only = (32'(start_op) >= 32'(CMD_KEY_LOAD))
-                           && (32'(start_op) <= 32'(CMD_MIC_CHECK));
-  assign msg_busy = cmd_busy_q && ((cmd_op_q == CMD_MIC_GEN) || (cmd_op_q == CMD_MIC_CHECK));
-
-  // A zeroize that would end with bad argument cannot abort, so it is refused like any
-  // other CMD write while busy.
-  assign start_abort = msg_busy && (start_op == CMD_ZEROIZE) && !start_bad;
-  assign cmd_refused = !ready_i || (cmd_busy_q && !start_abort) || (start_secure_only && !secure);
 
   // ERRORS
   logic cmd_hit;
@@ -462,7 +421,7 @@ module lve_apb_regs
       .sk_poisoned_o (sk_poisoned),
       .start_i       (mc_start),
       .start_op_i    (start_op),
-      .start_port_i  (MC_PORT_W'(start_port)),
+      .start_port_i  (start_port),
       .key_i         (key_words),
       .inject_i      (session_inject),
       .rsp_valid_i   (mc_rsp_valid_i),
@@ -579,200 +538,67 @@ module lve_apb_regs
   end
 
   // COMMAND FLOW
-  logic cmd_start;
-  logic port_rsp;
-  logic unit_rsp;  // the unit's answer to the running command
-  logic unit_rsp_aborted;  // a MIC command ended by an accepted zeroize
-  logic derive_load;
-  logic cmd_end;
-  logic cmd_mc;
-  logic key_clear;
-  lve_result_e end_result;
-  lve_cmd_rsp_t rsp_selected;
-
-  assign cmd_start = write_ok && cmd_hit;
-  assign mc_start  = cmd_start && !start_bad && (32'(start_op) >= 32'(CMD_ZEROIZE));
-  assign key_words = {key_q[0], key_q[1], key_q[2], key_q[3]};
-
-  always_comb begin
-    rsp_selected = '0;
-    for (int port = 0; port < int'(CFG.ports); port++) begin
-      if (cmd_port_q == PORT_SEL_W'(port)) begin
-        rsp_selected = rsp_selected | rsp_i[port];
-      end
-    end
-  end
-
-  assign port_rsp = port_wait_q && ((rsp_valid_i & (CFG.ports'(1) << cmd_port_q)) != '0);
-
-  // A MIC answer that meets or follows an accepted zeroize is taken as aborted, whatever it
-  // carries, so MIC0, MIC1 and MIC_FAILS stay as they were.
-  assign unit_rsp_aborted = mc_rsp_valid_i
-                          && ((mc_rsp_i.op == MC_MIC_GEN) || (mc_rsp_i.op == MC_MIC_CHECK))
-                          && ((cmd_op_q == CMD_ZEROIZE) || (cmd_start && start_abort));
-  assign unit_rsp = unit_wait_q && mc_rsp_valid_i && !unit_rsp_aborted;
-  assign derive_load = unit_rsp && (cmd_op_q == CMD_DERIVE) && (mc_rsp_i.result == RES_OK);
-
-  // The first answer that is not ok gives the result, the port's ahead of the unit's.
-  always_comb begin
-    end_result = part_result_q;
-    if (port_rsp && (end_result == RES_OK)) end_result = rsp_selected.result;
-    if (unit_rsp && (end_result == RES_OK)) end_result = mc_rsp_i.result;
-  end
-
-  assign cmd_end = (port_rsp || unit_rsp) && (port_rsp || !port_wait_q)
-                 && (unit_rsp || !unit_wait_q) && !derive_load;
-  assign cmd_mc = (32'(cmd_op_q) >= 32'(CMD_SK_LOAD)) && (32'(cmd_op_q) <= 32'(CMD_MIC_CHECK));
-
-  assign mic_load = unit_rsp && (cmd_op_q == CMD_MIC_GEN) && (mc_rsp_i.result == RES_OK);
-  assign mic_fail = unit_rsp && (cmd_op_q == CMD_MIC_CHECK)
-                  && (mc_rsp_i.result == RES_MIC_MISMATCH);
-  assign mc_result_valid = (cmd_end && cmd_mc) || (cmd_start && start_bad && start_mc)
-                         || unit_rsp_aborted;
-  assign mc_result = unit_rsp_aborted ? RES_ABORTED
-                   : (cmd_start && start_bad) ? RES_BAD_ARG : end_result;
-
-  // The key words are wiped when a key load or session-key load ends, whatever its result,
-  // and the wipe wins over a key write in the same cycle. The key load of a derive leaves
-  // them, because its key never passed through them.
-  assign key_clear = (cmd_end && ((cmd_op_q == CMD_KEY_LOAD) || (cmd_op_q == CMD_SK_LOAD)))
-                   || (cmd_start && start_bad && start_takes_key);
-
-  // SESSION ARMING OF THE START PORT
-  always_comb begin
-    session_inject = '{
-        armed: 1'b0,
-        flip: inject_flip_q,
-        pos_b: inject_pos_b_q,
-        pos_a: inject_pos_a_q
-    };
-    for (int port = 0; port < int'(CFG.ports); port++) begin
-      if (start_port == PORT_SEL_W'(port)) begin
-        session_inject.armed = inject_armed_q[port] && inject_session_q;
-      end
-    end
-  end
-
-  // COMMAND STATE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cmd_valid_q      <= '0;
-      cmd_q            <= '0;
-      cmd_port_q       <= '0;
-      cmd_op_q         <= CMD_NOP;
-      cmd_busy_q       <= 1'b0;
-      cmd_done_q       <= 1'b0;
-      cmd_result_q     <= RES_OK;
-      part_result_q    <= RES_OK;
-      port_wait_q      <= 1'b0;
-      unit_wait_q      <= 1'b0;
-      read_word_q      <= '0;
-    end else begin
-      cmd_valid_q <= cmd_valid_q & ~cmd_ready_i;
-
-      if (port_rsp) port_wait_q <= 1'b0;
-      if (unit_rsp) unit_wait_q <= 1'b0;
-      if (port_rsp || unit_rsp) part_result_q <= end_result;
-
-      // Derive: the unit's key goes to the port as a key load of the target slot.
-      if (derive_load) begin
-        port_wait_q <= 1'b1;
-        cmd_valid_q <= CFG.ports'(1) << cmd_port_q;
-        cmd_q.key   <= mc_rsp_i.key;
-      end
-
-      if (cmd_end) begin
-        cmd_busy_q   <= 1'b0;
-        cmd_done_q   <= 1'b1;
-        cmd_result_q <= end_result;
-        cmd_q.key    <= '0;
-        if (cmd_op_q == CMD_CLS_READ) begin
-          read_word_q <= {
-            rsp_selected.row,
-            5'd0,
-            rsp_selected.in_stash,
-            rsp_selected.way,
-            5'd0,
-            rsp_selected.entry.valid,
-            rsp_selected.entry.encrypt,
-            rsp_selected.entry.bcast,
-            1'b0,
-            rsp_selected.entry.onu
-          };
-        end
-      end
-
-      if (cmd_start) begin
-        cmd_done_q    <= 1'b0;
-        cmd_op_q      <= start_op;
-        cmd_port_q    <= start_port;
-        part_result_q <= RES_OK;
-        if (start_bad) begin
-          cmd_done_q   <= 1'b1;
-          cmd_result_q <= RES_BAD_ARG;
-        end else begin
-          cmd_busy_q       <= 1'b1;
-          port_wait_q      <= 32'(start_op) <= 32'(CMD_ZEROIZE);
-          unit_wait_q      <= 32'(start_op) >= 32'(CMD_ZEROIZE);
-          if (32'(start_op) <= 32'(CMD_ZEROIZE)) begin
-            cmd_valid_q <= CFG.ports'(1) << start_port;
-          end
-          cmd_q.op      <= (start_op == CMD_DERIVE) ? CMD_KEY_LOAD : start_op;
-          cmd_q.port_id <= arg_port_id_q;
-          cmd_q.onu     <= start_mc ? mc_onu : arg_onu_q;
-          cmd_q.bcast   <= !start_mc && arg_bcast_q;
-          cmd_q.encrypt <= arg_encrypt_q;
-          cmd_q.slot    <= start_mc ? mc_slot : arg_slot_q;
-          cmd_q.key     <= (start_op == CMD_KEY_LOAD) ? key_words : '0;
-          cmd_q.frame   <= arg_frame_q;
-          cmd_q.grace   <= grace_q;
-        end
-      end
-    end
-  end
-
-  assign cmd_valid_o = cmd_valid_q;
-  assign cmd_o       = cmd_q;
-
-  // SESSION-KEY INJECTION
-  // The arming is spent when the load that took it ends, unless ECC_INJECT was written since.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      session_inject_used_q <= 1'b0;
-    end else if (inject_write) begin
-      session_inject_used_q <= 1'b0;
-    end else if (cmd_start && !start_bad && (start_op == CMD_SK_LOAD)) begin
-      session_inject_used_q <= session_inject.armed;
-    end
-  end
-
-  always_comb begin
-    session_disarm = '0;
-    if (cmd_end && (cmd_op_q == CMD_SK_LOAD) && session_inject_used_q) begin
-      session_disarm = CFG.ports'(1) << cmd_port_q;
-    end
-    if (cmd_start && !start_bad && (start_op == CMD_ZEROIZE) && inject_session_q) begin
-      session_disarm = session_disarm | (CFG.ports'(1) << start_port);
-    end
-  end
-
-  // KEY WORDS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      key_written_q <= '0;
-      for (int word = 0; word < int'(KEY_WORDS); word++) begin
-        key_q[word] <= '0;
-      end
-    end else if (key_clear) begin
-      key_written_q <= '0;
-      for (int word = 0; word < int'(KEY_WORDS); word++) begin
-        key_q[word] <= '0;
-      end
-    end else if (write_ok && key_hit) begin
-      key_q[paddr_i[3:2]]         <= pwdata_i;
-      key_written_q[paddr_i[3:2]] <= 1'b1;
-    end
-  end
+  lve_apb_cmd #(
+      .CFG     (CFG),
+      .mc_req_t(mc_req_t),
+      .mc_rsp_t(mc_rsp_t)
+  ) u_apb_cmd (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .pwdata_i         (pwdata_i),
+      .key_index_i      (paddr_i[3:2]),
+      .secure_i         (secure),
+      .write_ok_i       (write_ok),
+      .cmd_hit_i        (cmd_hit),
+      .key_hit_i        (key_hit),
+      .ready_i          (ready_i),
+      .selftest_done_i  (selftest_done_i),
+      .arg_port_id_i    (arg_port_id_q),
+      .arg_onu_i        (arg_onu_q),
+      .arg_bcast_i      (arg_bcast_q),
+      .arg_encrypt_i    (arg_encrypt_q),
+      .arg_slot_i       (arg_slot_q),
+      .arg_frame_i      (arg_frame_q),
+      .grace_i          (grace_q),
+      .mc_port_i        (mc_port),
+      .mc_onu_i         (mc_onu),
+      .mc_bcast_i       (mc_bcast),
+      .mc_slot_i        (mc_slot),
+      .mc_length_i      (mc_length),
+      .inject_write_i   (inject_write),
+      .inject_session_i (inject_session_q),
+      .inject_armed_i   (inject_armed_q),
+      .inject_flip_i    (inject_flip_q),
+      .inject_pos_b_i   (inject_pos_b_q),
+      .inject_pos_a_i   (inject_pos_a_q),
+      .session_inject_o (session_inject),
+      .session_disarm_o (session_disarm),
+      .refused_o        (cmd_refused),
+      .msg_busy_o       (msg_busy),
+      .busy_o           (cmd_busy),
+      .done_o           (cmd_done),
+      .result_o         (cmd_result),
+      .read_word_o      (read_word),
+      .ended_o          (cmd_ended),
+      .cmd_valid_o      (cmd_valid_o),
+      .cmd_o            (cmd_o),
+      .cmd_ready_i      (cmd_ready_i),
+      .rsp_valid_i      (rsp_valid_i),
+      .rsp_i            (rsp_i),
+      .mc_start_o       (mc_start),
+      .start_op_o       (start_op),
+      .start_port_o     (start_port),
+      .key_o            (key_words),
+      .mic_load_o       (mic_load),
+      .mic_fail_o       (mic_fail),
+      .mc_result_valid_o(mc_result_valid),
+      .mc_result_o      (mc_result),
+      .mc_req_valid_i   (mc_req_valid_o),
+      .mc_req_i         (mc_req_o),
+      .mc_rsp_valid_i   (mc_rsp_valid_i),
+      .mc_rsp_i         (mc_rsp_i),
+      .mc_busy_i        (mc_busy_i)
+  );
 
   // ECC COUNTS
   logic [CFG.ports-1:0] event_valid_q;
@@ -839,7 +665,7 @@ module lve_apb_regs
     irq_set = '0;
     irq_set[IRQ_SELFTEST-1:1] = counted_i[IRQ_SELFTEST-1:1];
     irq_set[IRQ_SELFTEST] = selftest_fail_i && !selftest_fail_q;
-    irq_set[IRQ_CMD_DONE] = cmd_end || (cmd_start && start_bad);
+    irq_set[IRQ_CMD_DONE] = cmd_ended;
     irq_set[IRQ_CORRECTED] = ((event_valid_q & ~event_poisoned) != '0) || sk_corrected;
     irq_set[IRQ_POISONED] = ((event_valid_q & event_poisoned) != '0) || sk_poisoned;
     irq_set[IRQ_MIC_MISMATCH] = mic_fail;
@@ -892,24 +718,6 @@ module lve_apb_regs
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  cmd_one_port_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cmd_valid_q));
-
-  cmd_valid_busy_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (cmd_valid_q != '0) |-> cmd_busy_q);
-
-  cmd_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ((cmd_valid_q & ~cmd_ready_i) != '0) |=> (cmd_valid_q == $past(
-      cmd_valid_q
-  )) && (cmd_q == $past(
-      cmd_q
-  )));
-
-  rsp_expected_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (rsp_valid_i != '0) |-> port_wait_q && (rsp_valid_i == (CFG.ports'(1) << cmd_port_q)));
-
   apb_enable_in_access_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) penable_i |-> psel_i);
 
@@ -919,50 +727,8 @@ module lve_apb_regs
       {paddr_i, pwrite_i, pwdata_i, pstrb_i, pprot_i}
   ));
 
-  busy_or_done_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(cmd_busy_q && cmd_done_q));
-
-  unit_rsp_expected_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mc_rsp_valid_i |-> unit_wait_q);
-
-  mc_request_allowed_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mc_req_valid_o |-> selftest_done_i && cmd_busy_q && unit_wait_q
-      && (!mc_busy_i || ((mc_req_o.op == MC_ZEROIZE) && (cmd_op_q == CMD_ZEROIZE))));
-
   mc_request_one_cycle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mc_req_valid_o |=> !mc_req_valid_o);
-
-  busy_write_only_abort_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cmd_start && cmd_busy_q |-> (start_op == CMD_ZEROIZE) && msg_busy && secure);
-
-  abort_answered_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cmd_start && start_abort |-> ##[0:4] mc_rsp_valid_i
-      && ((mc_rsp_i.op == MC_MIC_GEN) || (mc_rsp_i.op == MC_MIC_CHECK)));
-
-  aborted_leaves_mic_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    unit_rsp_aborted |-> !mic_load && !mic_fail);
-
-  // The derived key lives only in the command register, and only while its load is out.
-  command_key_private_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (cmd_q.key != '0) |-> cmd_busy_q && port_wait_q && (cmd_q.op == CMD_KEY_LOAD));
-
-  derive_key_unread_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mc_rsp_valid_i && (mc_rsp_i.op == MC_DERIVE) && !(write_ok && key_hit)
-    |=> $stable(key_words) && $stable(read_word_q)
-      && $stable(key_written_q));
-
-  key_cleared_at_end_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_end |=> cmd_q.key == '0);
-
-  key_words_cleared_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    key_clear |=> (key_words == '0) && (key_written_q == '0));
 
   inject_one_port_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(inject_armed_q));
