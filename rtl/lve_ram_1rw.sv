@@ -39,7 +39,7 @@ module lve_ram_1rw #(
 
     always_ff @(posedge clk_i) begin
       if (req_i && !we_i) begin
-        rdata_q <= mem_q[addr_i];
+        rdata_q <= mem_q[(DEPTH > 1) ? addr_i : '0];
       end
     end
 

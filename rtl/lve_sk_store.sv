@@ -94,13 +94,18 @@ module lve_sk_store
   logic            [                 1:0] halves_q;
   logic            [      ECC_CODE_W-1:0] code_q;
   logic                                   writeback;
+  logic [2**ADDR_W-1:0] valid_rows;
+  logic [2**ADDR_W-1:0] poisoned_rows;
   logic                                   poison;
 
   assign req_ready_o = state_q == IDLE;
   assign accept = req_valid_i && req_ready_o;
 
-  assign lookup_valid = valid_q[row_q];
-  assign lookup_poisoned = poisoned_q[row_q];
+  // Rows past ROWS read zero. A one-row build would otherwise index past the end of its flags.
+  assign valid_rows = (2 ** ADDR_W)'(valid_q);
+  assign poisoned_rows = (2 ** ADDR_W)'(poisoned_q);
+  assign lookup_valid = valid_rows[row_q];
+  assign lookup_poisoned = poisoned_rows[row_q];
   assign zero_last = onu_q == LAST_ONU;
 
   assign writeback = state_q == DECIDE && decoded_state_q == ECC_CORRECTED;
@@ -224,7 +229,7 @@ module lve_sk_store
 
   assign visit = wait_q == '0 && scrub_cfg_i.enable && !scrub_hold_i && !req_valid_i
       && state_q == IDLE;
-  assign visit_read = visit && valid_q[scrub_row_q] && !poisoned_q[scrub_row_q];
+  assign visit_read = visit && valid_rows[scrub_row_q] && !poisoned_rows[scrub_row_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
