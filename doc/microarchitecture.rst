@@ -198,8 +198,12 @@ ring_free_o         out
 stat_valid_o        out   ``lve_stat_ev_t``, one per fragment outcome
 ==================  ====  ===========================================
 
-``lve_apb_regs``, ``lve_err_stats`` and ``lve_selftest`` sit beside the
-datapath. The top level owns the cycle stamp, the reset synchronizer, the
+``lve_apb_regs``, ``lve_err_stats``, ``lve_selftest`` and the management
+crypto unit ``lve_mc_unit`` sit beside the datapath. The register block keeps
+its command flow in ``lve_apb_cmd`` (CMD checks, the key registers and their
+written bits, the wait on the port and the management unit, a derive's key
+load and the abort rule) and the management registers and message buffer
+window in ``lve_apb_mc``. The top level owns the cycle stamp, the reset synchronizer, the
 routing of pipeline results to the combine units by tag, and the self-test
 multiplexer in front of the pipelines.
 
