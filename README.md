@@ -1,6 +1,6 @@
 # Louver-ENC
 
-Release 1.3 (the VERSION register reads 0x00010300).
+Release 1.4 (the VERSION register reads 0x00010400).
 
 Louver-ENC is an AES-128 counter-mode encryption engine for the line card of
 a 10 Gb/s symmetric PON OLT. It encrypts every fragment payload of up to eight
@@ -10,6 +10,11 @@ switches keys at an announced frame and adds a fixed latency of 48 cycles at
 frame count and the block index, never by incrementing a 128-bit counter, and
 keeps a high-water mark per key slot so that no counter block is used twice
 under one key. The transmit direction fails closed.
+
+Software can load one session key per ONU context instead of the data keys:
+the engine derives the data keys from it with AES-CMAC and computes or
+checks the integrity code of management messages under a key derived from
+it too, so no data key or integrity key crosses the bus.
 
 The same RTL also builds the ONU side of the link: one port, one key
 context, burst-mode transmit on US and line-paced receive on DS. A field of
@@ -28,6 +33,8 @@ ciphertext in every build.
                classifier (4-way H3 + stash), switch                          |
                scheduler, key store, reuse guards                    AES-128 pipeline (x4)
  APB4 -> registers, commands, statistics, interrupt, known-answer self-test
+           \-> management crypto unit: session-key store, message buffer, AES-CMAC core
+               (derived keys go to the key store through the key load path)
 ```
 
 ## Features
@@ -73,6 +80,19 @@ ciphertext in every build.
   checked against a window contract of a 25 Gb/s line. A transmit op that has
   waited more than 5 merge cycles goes ahead of receive, so that block 0 keeps
   3 cycles of slack at the 25G receive contract.
+- Key derivation and message integrity, in every build: a management
+  crypto unit beside the register block with a session-key store (one key
+  per unicast ONU context, 1,024 in the default build, with the key store's
+  code, poisoning and a background scrub), a 2,048-byte message buffer and
+  an iterative AES-128 core built from the pipelines' round logic. Commands
+  load a session key, derive a data key into slot A or B (performing exactly
+  a key load of the slot), and generate or check a 4- or 8-byte AES-CMAC MIC
+  over a message with a header of direction and length. The arguments, the
+  buffer, the MIC registers, the key registers and the CMD writes of key
+  and management commands take secure privileged accesses only, and a load
+  is refused unless all four key registers were written since the last one.
+  A zeroize aborts a running MIC. The self-test adds the RFC 4493 16-byte and
+  40-byte AES-CMAC examples.
 - One configuration struct (`lve_pkg::lve_cfg_t`) sizes every unit and names
   the role and the beat width. The default build has 8 ports and 4
   pipelines, the layout build 2 and 2, the smoke build 1 and 1, all OLT with
