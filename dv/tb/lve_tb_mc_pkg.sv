@@ -192,6 +192,9 @@ package lve_tb_mc_pkg;
     int                 last_result;
     longint unsigned    last_cycles;
     bit [63:0]          last_mic;
+    int                 message_length;   // MC_MSG as last written
+    int                 message_format;   // 2 x MIC length + direction
+    int                 sk_last_seen;
 
     function new(lve_env env);
       super.new(env);
@@ -232,6 +235,8 @@ package lve_tb_mc_pkg;
 
     task set_message(int length, int dir, bit mic8);
       env.apb.write(MC_MSG, (length & 'hFFF) | ((dir & 1) << 16) | (int'(mic8) << 20));
+      message_length = length & 'hFFF;
+      message_format = 2 * int'(mic8) + (dir & 1);
     endtask
 
     // MC_CTX0[31:24] is the label's place and ignores writes, so a random byte goes there.
@@ -277,6 +282,8 @@ package lve_tb_mc_pkg;
       end while (status & 1);
       cycles = lve_log::now() - start;
       result = (status >> 8) & 'h1F;
+      env.coverage.result_cg.sample(result);
+      if (opcode >= OP_SK_LOAD) env.coverage.mc_command(opcode, message_length, message_format, result);
       lve_log::check((status & 2) != 0, $sformatf("CMD_STATUS.done of opcode %0d", opcode), "1",
                      $sformatf("0x%08h", status));
       env.command_done_seen = 1'b1;
@@ -312,6 +319,7 @@ package lve_tb_mc_pkg;
       bit bad = argument_bad(port, onu, bcast) || write_mask != 4'hF;
       set_target(port, onu, bcast, $urandom_range(1));
       write_keys(key, write_mask);
+      if (write_mask != 4'hF) env.coverage.mc_access_cg.sample(lve_coverage::ACCESS_KEYS_SK_LOAD);
       expected = model_command(OP_SK_LOAD, bad ? int'(RES_BAD_ARG) : int'(RES_OK),
                                "a session-key load");
       issue(OP_SK_LOAD, port, result, cycles);
@@ -559,6 +567,8 @@ package lve_tb_mc_pkg;
       env.apb.read(SK_LAST, value);
       lve_log::check(lve_model_sk_last_ok(value) != 0, "SK_LAST", "an event the model allows",
                      $sformatf("0x%08h", value));
+      if (value[31] && value != sk_last_seen) env.coverage.sk_last(value);
+      sk_last_seen = value;
       if (row < 0) return;
       lve_log::check_value("SK_LAST row", row, value & 'h3FF);
       lve_log::check_value("SK_LAST halves", halves, (value >> 10) & 3);
@@ -789,11 +799,13 @@ package lve_tb_mc_pkg;
       mic_fails++;
       env.apb.access(1'b1, reg_addr("CMD"), lve_reg_cmd(OP_MIC_CHECK, 0), value, slverr);
       lve_log::check(!slverr, "MIC check CMD write", "accepted", "PSLVERR");
+      env.coverage.mc_access_cg.sample(lve_coverage::ACCESS_BUFFER_BUSY);
       env.apb.access(1'b0, MSG_BASE + 4 * word, 0, value, slverr);
       lve_log::check(slverr && value == 0, "buffer read during a MIC command", "PSLVERR, 0",
                      $sformatf("%0d, 0x%08h", slverr, value));
       env.apb.access(1'b1, MSG_BASE + 4 * word, ~expected_word, value, slverr);
       lve_log::check(slverr, "buffer write during a MIC command", "PSLVERR", "OKAY");
+      env.coverage.mc_access_cg.sample(lve_coverage::ACCESS_MIC_BUSY);
       env.apb.access(1'b1, MIC0, ~given[63:32], value, slverr);
       lve_log::check(slverr, "MIC0 write during a MIC command", "PSLVERR", "OKAY");
       env.apb.access(1'b1, MIC1, ~given[31:0], value, slverr);
@@ -802,6 +814,8 @@ package lve_tb_mc_pkg;
       lve_log::check(slverr, "MIC generate CMD write during a MIC command", "PSLVERR", "OKAY");
       do env.apb.read(reg_addr("CMD_STATUS"), status); while (status & 1);
       env.command_done_seen = 1'b1;
+      env.coverage.result_cg.sample((status >> 8) & 'h1F);
+      env.coverage.mc_command(OP_MIC_CHECK, message_length, message_format, (status >> 8) & 'h1F);
       lve_log::check_value("MIC check with a wrong MIC", expected, (status >> 8) & 'h1F);
       env.apb.read(MSG_BASE + 4 * word, value);
       lve_log::check_value("buffer word after refused writes", unsigned'(expected_word), unsigned'(value));
@@ -814,7 +828,8 @@ package lve_tb_mc_pkg;
     endtask
 
     virtual task body();
-      int lengths[$] = '{0, 1, 15, 16, 17, 48, MSG_BYTES, $urandom_range(MSG_BYTES - 1, 2)};
+      int lengths[$] = '{0, 1, 15, 16, 17, 48, MSG_BYTES, $urandom_range(MSG_BYTES - 2, 49),
+                         MSG_BYTES - 1};
       int port, onu, result;
       bit [7:0] message[$];
       cmac_self_check();
@@ -862,6 +877,11 @@ package lve_tb_mc_pkg;
       bit slverr;
       int model = lve_model_access(write, address, data, prot, model_value);
       lve_log::check_value({"model PSLVERR on ", what}, 1, model);
+      if (prot[1] && address inside {[MC_TARGET:MIC1]})
+        env.coverage.mc_access_cg.sample(write ? lve_coverage::ACCESS_ARGUMENT_WRITE :
+                                                 lve_coverage::ACCESS_ARGUMENT_READ);
+      if (prot[1] && write && address == reg_addr("CMD"))
+        env.coverage.mc_access_cg.sample(data & 'hF);
       env.apb.access(write, address, data, value, slverr, prot);
       lve_log::check(slverr && value == 0, what, "PSLVERR, 0", $sformatf("%0d, 0x%08h", slverr,
                                                                          value));
@@ -1036,6 +1056,7 @@ package lve_tb_mc_pkg;
       mask[$urandom_range(3)] = 1'b0;
       env.apb.write(reg_addr("CMD_ENTRY"), lve_reg_entry(onu, 0, 0, 1 - ds_slot(port, onu)));
       write_keys(random_key(), mask);
+      env.coverage.mc_access_cg.sample(lve_coverage::ACCESS_KEYS_KEY_LOAD);
       env.gate[port] = 1'b1;
       wait_cycles(20);
       issue(OP_KEY_LOAD, port, result, cycles);
@@ -1100,6 +1121,7 @@ package lve_tb_mc_pkg;
       lve_model_mic_abort();
       expected = lve_model_command(OP_ZEROIZE, zeroize_port, 0, 0, '0, 0, read_word);
       env.apb.access(1'b1, reg_addr("CMD"), lve_reg_cmd(OP_ZEROIZE, zeroize_port), value, slverr);
+      if (!slverr) env.coverage.mc_access_cg.sample(lve_coverage::ACCESS_ZEROIZE_ABORT);
       lve_log::check(!slverr, $sformatf("zeroize CMD write %0d cycles into a MIC %s", delay,
                                         check ? "check" : "generate"), "accepted", "PSLVERR");
       do env.apb.read(reg_addr("CMD_STATUS"), status); while (status & 1);
@@ -1108,6 +1130,11 @@ package lve_tb_mc_pkg;
       lve_log::check_value("zeroize result after an abort", expected, (status >> 8) & 'h1F);
       env.apb.read(MC_RESULT, value);
       lve_log::check_value("MC_RESULT after an abort", 'h100 | int'(RES_ABORTED), unsigned'(value));
+      if (value[8]) begin
+        env.coverage.result_cg.sample(value & 'h1F);
+        env.coverage.mc_command(check ? OP_MIC_CHECK : OP_MIC_GEN, message_length, message_format,
+                                value & 'h1F);
+      end
       env.apb.read(MIC0, value);
       lve_log::check_value("MIC0 after an abort", given[63:32], unsigned'(value));
       env.apb.read(MIC1, value);
@@ -1179,6 +1206,7 @@ package lve_tb_mc_pkg;
       int value;
       bit slverr;
       bit ready_seen = 1'b0;
+      env.coverage.mc_access_cg.sample(lve_coverage::ACCESS_BUFFER_CLEARING);
       fork
         env.apb.access(1'b0, MSG_BASE + 4 * word, 0, value, slverr);
         begin
@@ -1265,6 +1293,33 @@ package lve_tb_mc_pkg;
       write_message(message);
       mic(1'b0, row / onus, row % onus, $urandom_range(1), message, $urandom_range(1), '0, result,
           -1, 1'b0, must);
+    endtask
+
+    // One event of each source, kind and set of halves: one flip in each half named, or two for
+    // a poisoning, read by a MIC with the scrub off or by the scrub alone.
+    task sk_event(int row, bit scrub, bit uncorrectable, bit [1:0] halves);
+      int positions[$];
+      ecc_control(1'b0, 4);
+      sk_load(row / onus, row % onus, random_key());
+      for (int half = 0; half < 2; half++) begin
+        int first, second;
+        if (!halves[half]) continue;
+        first = sk_position(half);
+        positions.push_back(first);
+        if (uncorrectable) begin
+          do second = sk_position(half); while (second == first);
+          positions.push_back(second);
+        end
+      end
+      sk_flip(row, positions);
+      if (scrub) begin
+        ecc_control(1'b1, 4);
+        sk_settle();
+        ecc_control(1'b0, 4);
+      end else begin
+        mic_on(row, uncorrectable ? int'(RES_SK_UNCORR) : int'(RES_OK));
+      end
+      check_sk_counts(row, halves, uncorrectable, scrub);
     endtask
 
     // Distinct valid rows, spread over the store
@@ -1360,6 +1415,11 @@ package lve_tb_mc_pkg;
         mic_on(rows[0], round ? int'(RES_SK_UNCORR) : int'(RES_OK));
         check_sk_counts(rows[0], round ? 2 : 1, round, 0);
       end
+
+      // every source, kind and set of halves
+      for (int scrub = 0; scrub < 2; scrub++)
+        for (int uncorrectable = 0; uncorrectable < 2; uncorrectable++)
+          for (int halves = 1; halves <= 3; halves++) sk_event(rows[2], scrub, uncorrectable, halves);
       check_irq(IRQ_SK_CORRECTED | IRQ_SK_POISONED);
       env.ecc_control(1'b1, SCRUB_INTERVAL_RESET);
       finish();

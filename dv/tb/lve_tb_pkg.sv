@@ -1475,6 +1475,10 @@ package lve_tb_pkg;
         bins half = {12};
         bins switch_grace = {13};
         bins bad_argument = {14};
+        bins no_session = {15};
+        bins session_uncorrectable = {16};
+        bins mic_mismatch = {17};
+        bins aborted = {18};  // from MC_RESULT, because CMD_STATUS then shows the zeroize
         ignore_bins zeroizing = {7};  // zeroize stays busy until its sweep ends
       }
     endgroup
@@ -1600,7 +1604,97 @@ package lve_tb_pkg;
       }
     endgroup
 
+    // KEY DERIVATION AND MESSAGE INTEGRITY
+    // Results are coded as 32 x opcode + result and MIC formats as 2 x MIC length + direction.
+    // An argument that the command does not take is given as -1 and falls in no bin.
+    localparam int ACCESS_ARGUMENT_READ = 0;     // non-secure read of an argument register
+    localparam int ACCESS_ARGUMENT_WRITE = 1;    // non-secure write of an argument register
+    localparam int ACCESS_BUFFER_BUSY = 12;      // buffer access during a message command
+    localparam int ACCESS_BUFFER_CLEARING = 13;  // buffer access while reset clears it
+    localparam int ACCESS_MIC_BUSY = 14;         // MIC0 or MIC1 write during a message command
+    localparam int ACCESS_KEYS_KEY_LOAD = 15;    // key load with a key register not written
+    localparam int ACCESS_KEYS_SK_LOAD = 16;     // session-key load with a key register not written
+    localparam int ACCESS_ZEROIZE_ABORT = 17;    // zeroize accepted during a message command
+
+    covergroup mc_command_cg with function sample(int opcode, int length, int format, int outcome);
+      option.per_instance = 1;
+      opcode_cp: coverpoint opcode {
+        bins session_load = {8};
+        bins derive = {9};
+        bins mic_generate = {10};
+        bins mic_check = {11};
+      }
+      length_cp: coverpoint length {
+        bins empty = {0};
+        bins part_block = {[1:15]};
+        bins one_block = {16};
+        bins under_three_blocks = {[17:47]};
+        bins three_blocks = {48};
+        bins longer = {[49:2046]};
+        bins one_short = {2047};
+        bins whole_buffer = {2048};
+      }
+      format_cp: coverpoint format {
+        bins ds_mic_4 = {0};
+        bins us_mic_4 = {1};
+        bins ds_mic_8 = {2};
+        bins us_mic_8 = {3};
+      }
+      // The bins are given as numbers, because an expression in them stops Verilator.
+      result_cp: coverpoint outcome {
+        bins load_ok = {256};
+        bins load_bad_argument = {270};
+        bins derive_ok = {288};
+        bins derive_no_session = {303};
+        bins derive_uncorrectable = {304};
+        bins derive_in_use = {292};
+        bins derive_pending = {293};
+        bins derive_grace = {294};
+        bins derive_bad_argument = {302};
+        bins generate_ok = {320};
+        bins generate_aborted = {338};
+        bins check_ok = {352};
+        bins check_mismatch = {369};
+        bins check_aborted = {370};
+      }
+    endgroup
+
+    // SK_LAST as read, kind 2 x source + uncorrectable
+    covergroup mc_sk_event_cg with function sample(int kind, int halves);
+      option.per_instance = 1;
+      kind_cp: coverpoint kind {
+        bins command_corrected = {0};
+        bins command_poisoned = {1};
+        bins scrub_corrected = {2};
+        bins scrub_poisoned = {3};
+      }
+      halves_cp: coverpoint halves {
+        bins half_0 = {1};
+        bins half_1 = {2};
+        bins both = {3};
+      }
+      kind_halves: cross kind_cp, halves_cp;
+    endgroup
+
+    covergroup mc_access_cg with function sample(int code);
+      option.per_instance = 1;
+      access_cp: coverpoint code {
+        bins argument_read = {ACCESS_ARGUMENT_READ};
+        bins argument_write = {ACCESS_ARGUMENT_WRITE};
+        bins refused_opcode[] = {[5:11]};  // non-secure CMD write
+        bins buffer_busy = {ACCESS_BUFFER_BUSY};
+        bins buffer_clearing = {ACCESS_BUFFER_CLEARING};
+        bins mic_busy = {ACCESS_MIC_BUSY};
+        bins keys_key_load = {ACCESS_KEYS_KEY_LOAD};
+        bins keys_session_load = {ACCESS_KEYS_SK_LOAD};
+        bins zeroize_abort = {ACCESS_ZEROIZE_ABORT};
+      }
+    endgroup
+
     function new();
+      mc_command_cg = new();
+      mc_sk_event_cg = new();
+      mc_access_cg = new();
       outcome_cg = new();
       length_cg = new();
       key_index_cg = new();
@@ -1637,6 +1731,17 @@ package lve_tb_pkg;
 
     function void ecc_case(int code);
       ecc_case_cg.sample(code);
+    endfunction
+
+    // A command of opcodes 8 to 11. Length and format count only for the message commands.
+    function void mc_command(int opcode, int length, int format, int result);
+      bit message = opcode == 10 || opcode == 11;
+      mc_command_cg.sample(opcode, message ? length : -1, message ? format : -1,
+                           32 * opcode + result);
+    endfunction
+
+    function void sk_last(int word);
+      mc_sk_event_cg.sample(2 * ((word >> 13) & 1) + ((word >> 12) & 1), (word >> 10) & 3);
     endfunction
 
     function void flush();
