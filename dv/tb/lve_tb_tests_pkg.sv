@@ -2772,48 +2772,94 @@ package lve_tb_tests_pkg;
   endclass
 
   // WORST MERGE SEQUENCE
-  // Port 0 transmits encrypted fragments at a beat a cycle, many short ones among long ones so
-  // that transmit ops are frequent, while its receive input carries 8-byte fragments at the
-  // densest legal spacing. Single flips in the rows that the traffic reads force repairs, and
-  // commands to port 0 follow each other without a pause, so that a repair, an aged command
-  // and its bubble and receive ops meet a waiting transmit op.
+  // Port 0 transmits short encrypted fragments at a beat a cycle, so that a transmit op arrives
+  // every 2 cycles, while its receive input carries 8-byte fragments at the densest legal
+  // spacing. Single flips in slot A of every context force repairs, and key loads of slot B
+  // follow each other as fast as the bus allows, so that a repair, an aged key load with its
+  // bubble and receive ops meet a waiting transmit op.
   class lve_test_merge_worst extends lve_test;
     int commands_issued;
+    int settlements;
+    int contexts;
 
     function new(lve_env env);
       super.new(env);
       cycles = 16000;
     endfunction
 
-    task commands(int spare[$], longint unsigned stop);
-      int result;
+    // Key loads of slot B follow each other as fast as the bus allows, with no pause of the
+    // traffic. Slot B of the context is never announced, so it is neither active, pending nor
+    // in grace, and CMD_ENTRY keeps it from one load to the next. Until a settle point is due, a
+    // flip in slot A of a context goes in a random few cycles before each CMD write, so that the
+    // repair of the flip falls next to the load now and then. Contexts with traffic come first,
+    // because a fragment finds their flips at once.
+    task key_loads(longint unsigned stop);
+      int result, start_passes, passes;
+      bit settling = 1'b0;
+      longint unsigned phase_start = lve_log::now();
+      int entry = lve_reg_entry(env.onus_used - 1, 0, 0, 1);
+      int order[$];
+      lock();
+      env.apb.write(reg_addr("CMD_ENTRY"), entry);
+      unlock();
       while (lve_log::now() < stop) begin
+        logic [127:0] key = random_key();
         lock();
-        env.command(lve_reg("OP_READ"), 0, spare[$urandom_range(spare.size() - 1)], 0, '0, 0,
-                    result, lve_reg("RES_OK"), 1'b0);
-        unlock();
+        for (int word = 0; word < 4; word++)
+          env.apb.write(reg_addr($sformatf("KEY%0d", word)), lve_reg_key_word(key, word));
+        if (!settling && env.backdoor) begin
+          flip_next(order);
+          wait_cycles($urandom_range(8));
+        end
+        env.command_start(lve_reg("OP_KEY_LOAD"), 0, 0, entry, key, 0, result, lve_reg("RES_OK"));
         commands_issued++;
+
+        // two more scrub passes after the last flip, then the model's repairs
+        if (!settling && lve_log::now() - phase_start > 2000) begin
+          settling = 1'b1;
+          env.apb.read(lve_reg_scrub_passes(0), start_passes);
+        end else if (settling) begin
+          env.apb.read(lve_reg_scrub_passes(0), passes);
+          env.ecc_read_last(0);
+          if (32'(passes - start_passes) >= 2) begin
+            lve_model_ecc_settle(0);
+            env.ecc_check_counts(0);
+            env.ecc_check_irq();
+            settlements++;
+            settling = 1'b0;
+            phase_start = lve_log::now();
+          end
+        end
+        unlock();
       end
+      lock();
+      if (env.backdoor) env.ecc_settle(64'b1);
+      unlock();
     endtask
 
-    task repairs(longint unsigned stop);
-      while (lve_log::now() + 400 < stop) begin
-        repeat (4) begin
-          int context_index = $urandom_range(env.onus_used);
-          int row;
-          if (context_index == env.onus_used) context_index = BCAST_CONTEXT;
-          row = row_of(context_index, ds_slot(0, context_index));
-          if (row_clean(0, row) && row_valid(0, row)) flip_one(0, row, $urandom_range(1), 1'b0);
-          wait_cycles($urandom_range(60, 20));
+    // One flip in the next clean row of slot A
+    task flip_next(ref int order[$]);
+      if (order.size() == 0) begin
+        int quiet[$];
+        for (int context_index = 0; context_index < env.onus_used; context_index++)
+          order.push_back(context_index);
+        order.push_back(BCAST_CONTEXT);
+        order.shuffle();
+        for (int context_index = env.onus_used; context_index < contexts; context_index++)
+          quiet.push_back(context_index);
+        quiet.shuffle();
+        order = {order, quiet};
+      end
+      while (order.size() != 0) begin
+        int row = row_of(order.pop_front(), 0);
+        if (row_clean(0, row) && row_valid(0, row)) begin
+          flip_one(0, row, $urandom_range(1), 1'b0);
+          return;
         end
-        lock();
-        env.ecc_settle(64'b1);
-        unlock();
       end
     endtask
 
     virtual task body();
-      int spare[$];
       int result;
       longint unsigned stop, deadline, contract;
       lve_framer tx = env.framers[env.tx_dir];
@@ -2821,19 +2867,14 @@ package lve_tb_tests_pkg;
       env.frame_length = '{65536, 65536};
       env.frame_cycles = 3000;
       bring_up(0);
-      for (int index = 0; index < 4; index++) begin
-        int port_id = env.unknown_pid(0);
-        env.command(lve_reg("OP_INSERT"), 0, port_id, lve_reg_entry(0, 0, 1, 0), '0, 0, result,
-                    lve_reg("RES_OK"));
-        env.shadow[0][port_id] = '{0, 1'b0, 1'b1};
-        spare.push_back(port_id);
-      end
+      contexts = env.onu ? 1 : 128;
+      for (int context_index = env.onus_used; context_index < contexts; context_index++)
+        env.key_load(0, context_index, 0, random_key(), result);
       env.ecc_control(1'b1, 1);
       set_framers(PACE_FULL, 1, 300, 5, 20);
-      tx.min_length = 16;
-      tx.max_length = 600;
-      tx.long_percent = 20;
-      tx.long_length = 2048;
+      tx.min_length = 2 * env.beat_bytes;
+      tx.max_length = 2 * env.beat_bytes;
+      tx.long_percent = 0;
       tx.clear_percent = 0;
       tx.bcast_percent = 0;
       tx.idle_percent = 0;
@@ -2846,18 +2887,15 @@ package lve_tb_tests_pkg;
       env.start_traffic();
       wait_all_confirmed();
       stop = lve_log::now() + cycles;
-      fork
-        commands(spare, stop);
-        if (env.backdoor) repairs(stop);
-      join
+      key_loads(stop);
       finish();
       class_total(lve_reg("CLASS_DEADLINE"), deadline);
       class_total(lve_reg("CLASS_CONTRACT"), contract);
       lve_log::check_value("deadline fragments", 0, deadline);
       lve_log::check_value("contract fragments", 0, contract);
-      lve_log::check(commands_issued > 50, "commands to port 0 under traffic", "over 50",
+      lve_log::check(commands_issued > 50, "key loads to port 0 under traffic", "over 50",
                      $sformatf("%0d", commands_issued));
-      lve_log::note($sformatf("%0d commands to port 0, %0d held transmit beats", commands_issued,
+      lve_log::note($sformatf("%0d key loads to port 0, %0d settle points, %0d held transmit beats", commands_issued, settlements,
                               env.scoreboard.held_beats));
       merge_waits();
     endtask
