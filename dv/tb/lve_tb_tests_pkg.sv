@@ -2781,6 +2781,8 @@ package lve_tb_tests_pkg;
     int commands_issued;
     int settlements;
     int contexts;
+    bit flipping;
+    bit flip_busy;
 
     function new(lve_env env);
       super.new(env);
@@ -2789,33 +2791,29 @@ package lve_tb_tests_pkg;
 
     // Key loads of slot B follow each other as fast as the bus allows, with no pause of the
     // traffic. Slot B of the context is never announced, so it is neither active, pending nor
-    // in grace, and CMD_ENTRY keeps it from one load to the next. Until a settle point is due, a
-    // flip in slot A of a context goes in a random few cycles before each CMD write, so that the
-    // repair of the flip falls next to the load now and then. Contexts with traffic come first,
-    // because a fragment finds their flips at once.
+    // in grace, and CMD_ENTRY keeps it from one load to the next. Flips go in while flipping is
+    // set, and a settle point follows two scrub passes after it is cleared.
     task key_loads(longint unsigned stop);
       int result, start_passes, passes;
       bit settling = 1'b0;
       longint unsigned phase_start = lve_log::now();
       int entry = lve_reg_entry(env.onus_used - 1, 0, 0, 1);
-      int order[$];
       lock();
       env.apb.write(reg_addr("CMD_ENTRY"), entry);
       unlock();
+      flipping = env.backdoor;
       while (lve_log::now() < stop) begin
         logic [127:0] key = random_key();
         lock();
         for (int word = 0; word < 4; word++)
           env.apb.write(reg_addr($sformatf("KEY%0d", word)), lve_reg_key_word(key, word));
-        if (!settling && env.backdoor) begin
-          flip_next(order);
-          wait_cycles($urandom_range(8));
-        end
         env.command_start(lve_reg("OP_KEY_LOAD"), 0, 0, entry, key, 0, result, lve_reg("RES_OK"));
         commands_issued++;
 
         // two more scrub passes after the last flip, then the model's repairs
-        if (!settling && lve_log::now() - phase_start > 2000) begin
+        if (flipping && lve_log::now() - phase_start > 3000) begin
+          flipping = 1'b0;
+          while (flip_busy) @(posedge env.ctl.clk);
           settling = 1'b1;
           env.apb.read(lve_reg_scrub_passes(0), start_passes);
         end else if (settling) begin
@@ -2827,35 +2825,47 @@ package lve_tb_tests_pkg;
             env.ecc_check_irq();
             settlements++;
             settling = 1'b0;
+            flipping = 1'b1;
             phase_start = lve_log::now();
           end
         end
         unlock();
       end
+      flipping = 1'b0;
+      while (flip_busy) @(posedge env.ctl.clk);
       lock();
       if (env.backdoor) env.ecc_settle(64'b1);
       unlock();
     endtask
 
-    // One flip in the next clean row of slot A
-    task flip_next(ref int order[$]);
-      if (order.size() == 0) begin
-        int quiet[$];
-        for (int context_index = 0; context_index < env.onus_used; context_index++)
-          order.push_back(context_index);
-        order.push_back(BCAST_CONTEXT);
-        order.shuffle();
-        for (int context_index = env.onus_used; context_index < contexts; context_index++)
-          quiet.push_back(context_index);
-        quiet.shuffle();
-        order = {order, quiet};
-      end
-      while (order.size() != 0) begin
-        int row = row_of(order.pop_front(), 0);
-        if (row_clean(0, row) && row_valid(0, row)) begin
-          flip_one(0, row, $urandom_range(1), 1'b0);
-          return;
+    // Flips in slot A at random times, apart from the key loads, so that a repair is as likely
+    // in the cycle before a CMD write as in any other. Contexts with traffic come first in
+    // each round, because a fragment finds their flips at once, and the scrub finds the others.
+    task flips(longint unsigned stop);
+      int order[$];
+      while (lve_log::now() < stop) begin
+        wait_cycles($urandom_range(80, 20));
+        if (!flipping) continue;
+        if (order.size() == 0) begin
+          int quiet[$];
+          for (int context_index = 0; context_index < env.onus_used; context_index++)
+            order.push_back(context_index);
+          order.push_back(BCAST_CONTEXT);
+          order.shuffle();
+          for (int context_index = env.onus_used; context_index < contexts; context_index++)
+            quiet.push_back(context_index);
+          quiet.shuffle();
+          order = {order, quiet};
         end
+        flip_busy = 1'b1;
+        while (order.size() != 0) begin
+          int row = row_of(order.pop_front(), 0);
+          if (row_clean(0, row) && row_valid(0, row)) begin
+            flip_one(0, row, $urandom_range(1), 1'b0);
+            break;
+          end
+        end
+        flip_busy = 1'b0;
       end
     endtask
 
@@ -2887,7 +2897,10 @@ package lve_tb_tests_pkg;
       env.start_traffic();
       wait_all_confirmed();
       stop = lve_log::now() + cycles;
-      key_loads(stop);
+      fork
+        key_loads(stop);
+        if (env.backdoor) flips(stop);
+      join
       finish();
       class_total(lve_reg("CLASS_DEADLINE"), deadline);
       class_total(lve_reg("CLASS_CONTRACT"), contract);
