@@ -157,9 +157,25 @@ rx_dense          8-byte receive fragments at the contract rate on every       l
                   port, with transmit at its own rate, no contract error and
                   no deadline miss
 merge_worst       one port: receive fragments of 8 bytes back to back, the     layout
-                  transmit port at a beat a cycle, classifier reads back to
-                  back and repairs forced by backdoor flips, no deadline miss
+                  transmit port at a beat a cycle in two-beat fragments, key
+                  loads into slot B as fast as the bus allows and repairs
+                  forced by backdoor flips at random times, no deadline miss,
+                  the largest merge waits measured by a probe and never past
+                  5 and 2 cycles (7 and 3 at 25G)
 ================  ===========================================================  ========
+
+``merge_reach`` (``make test-top-merge_reach`` and ``test-25g-merge_reach``,
+outside CI) is merge_worst that also requires the stated transmit wait, and
+at 25G a transmit op ahead by age, to be reached. It fails today: the largest
+transmit wait seen is 4 of 5 at 10G and 6 of 7 at 25G, with no op ahead by
+age. A replay of the merge search's sequences shows that those waits need the
+key load's command to reach the merge exactly one cycle (two at 25G) after
+the repair, which the bus cannot see. The merge unit test (``make
+test-port_merge``) compares the merge with a model that keeps full push
+cycles and replays the search's worst sequence directly, and it reaches 5 at
+10G and 7 at 25G. ``make bounds`` runs the merge search and the admission
+model at their documented settings, fails on any bound passed, and checks
+that the replayed sequences are still the search's.
 
 ``make load`` and ``make recovery`` run the load and recovery tests at length
 outside CI, in Verilator on the default build, or in the simulator with
@@ -641,8 +657,9 @@ key_index_cg  key_index on the last beat of every output       transmit 0 to 2, 
               fragment                                                                                  (US 3, flagged)
 switch_cg     a taken bit that rises in the model across one   DS and US, unicast and broadcast         random
               fragment or command, crossed with the kind
-result_cg     CMD_STATUS result of every command               every code but 7                         errors, smoke (ok),
-                                                                                                        table_full (full)
+result_cg     CMD_STATUS result of every command, and          every code but 7, with 15 to 17 from     errors, smoke (ok),
+              MC_RESULT for aborted                            CMD_STATUS and 18 (aborted) from         table_full (full), mc_*
+                                                               MC_RESULT
 hold_cg       cycles a transmit output beat waited with        0, 1-7, 8-63, 64 and more                backpressure
               TREADY low
 mark_cg       frame mark kind from the model's confirmed       confirmed, unconfirmed, skip-candidate   errors, lost_mark
@@ -675,6 +692,25 @@ tx_burst_cg   the transmit-with-bursts cases of the ONU        a beat held insid
                                                                fragment
 rx_frames_cg  another ONU's port ID at a receive direction     flagged, dropped                         ONU random, us_drop
               without bursts
+mc_command_   every command of opcodes 8 to 11 as it ends      opcode; message length 0, 1-15, 16,      mc_keys, mc_mic,
+cg                                                             17-47, 48, 49-2046, 2047, 2048; MIC      mc_zeroize, mc_access
+                                                               length by direction; result by opcode
+                                                               (derive ok, no session key,
+                                                               uncorrectable, in use, pending, grace,
+                                                               bad argument; generate ok and aborted;
+                                                               check ok, mismatch and aborted;
+                                                               session-key load ok and bad argument)
+mc_sk_event_  SK_LAST whenever a read shows a new value        command or scrub, corrected or           mc_ecc
+cg                                                             poisoned, crossed with half 0, half 1
+                                                               or both
+mc_access_cg  the access cases of the management tests         non-secure argument read and write,      mc_access, mc_mic,
+                                                               non-secure CMD write of each opcode 5    mc_zeroize
+                                                               to 11, buffer access during a MIC and
+                                                               during the reset clear, MIC0 or MIC1
+                                                               write during a MIC, key load and
+                                                               session-key load with a key register
+                                                               not written, zeroize accepted during a
+                                                               MIC
 ============  ===============================================  =======================================  =========================
 
 The following bins are ``ignore_bins``, because the design cannot reach them

@@ -2778,6 +2778,7 @@ package lve_tb_tests_pkg;
   // follow each other as fast as the bus allows, so that a repair, an aged key load with its
   // bubble and receive ops meet a waiting transmit op.
   class lve_test_merge_worst extends lve_test;
+    bit reach;  // the stated waits must be reached, not only kept
     int commands_issued;
     int settlements;
     int contexts;
@@ -2914,8 +2915,9 @@ package lve_tb_tests_pkg;
     endtask
 
     // The worst merge waits of the rate contract, 5 and 2 cycles at 10G and 7 and 3 at 25G,
-    // must be reached and never passed. A transmit op goes ahead of receive only after a wait
-    // of more than 5 cycles, which the 10G contract never allows.
+    // are never passed. A transmit op goes ahead of receive only after a wait of more than 5
+    // cycles, which the 10G contract never allows. merge_reach also requires the stated
+    // transmit wait and, at 25G, an op ahead by age to be reached.
     function void merge_waits();
       bit wide = lve_log::beat_bytes == 16;
       int tx_bound = wide ? 7 : 5;
@@ -2925,12 +2927,18 @@ package lve_tb_tests_pkg;
           lve_merge_probe::tx_pops, lve_merge_probe::tx_wait_max, lve_merge_probe::rx_wait_max,
           lve_merge_probe::aged_pops));
       lve_log::check(lve_merge_probe::present, "merge probe", "present", "absent");
-      lve_log::check_value("largest transmit merge wait", tx_bound, lve_merge_probe::tx_wait_max);
+      lve_log::check(lve_merge_probe::tx_wait_max <= tx_bound, "largest transmit merge wait",
+                     $sformatf("at most %0d", tx_bound), $sformatf("%0d", lve_merge_probe::tx_wait_max));
       lve_log::check(lve_merge_probe::rx_wait_max <= rx_bound, "largest receive merge wait",
                      $sformatf("at most %0d", rx_bound), $sformatf("%0d", lve_merge_probe::rx_wait_max));
+      if (reach) begin
+        lve_log::check_value("largest transmit merge wait reached", tx_bound,
+                             lve_merge_probe::tx_wait_max);
+        if (wide)
+          lve_log::check(lve_merge_probe::aged_pops > 0, "transmit ops ahead of receive by age",
+                         "at least 1", "0");
+      end
       if (wide) begin
-        lve_log::check(lve_merge_probe::aged_pops > 0, "transmit ops ahead of receive by age",
-                       "at least 1", "0");
         if (lve_merge_probe::aged_pops > 0)
           lve_log::check(lve_merge_probe::aged_wait_min > 5, "wait of a transmit op ahead by age",
                          "over 5", $sformatf("%0d", lve_merge_probe::aged_wait_min));
@@ -3070,6 +3078,11 @@ package lve_tb_tests_pkg;
       end
       "merge_worst": begin
         merge_worst = new(env);
+        return merge_worst;
+      end
+      "merge_reach": begin
+        merge_worst = new(env);
+        merge_worst.reach = 1'b1;
         return merge_worst;
       end
       default: return null;

@@ -44,6 +44,7 @@ TB_SEEDS_bcast_rekeys := 1 2
 TB_SEEDS_max_frame := 1
 TB_SEEDS_rx_dense := 1
 TB_SEEDS_merge_worst := 1
+TB_SEEDS_merge_reach := 1
 TB_SEEDS_mc_keys := 1
 TB_SEEDS_mc_mic := 1
 TB_SEEDS_mc_access := 1
@@ -71,7 +72,7 @@ TB_25G_TESTS := smoke random latency backpressure errors reset load recovery hol
 	test-top-table_full test-top-bursts test-top-ecc_flips test-top-ecc_poison \
 	test-top-ecc_zeroize test-top-ecc_repair test-top-ecc_idle_load test-top-ecc_scrub_rate load \
 	recovery ecc_long test-top-bcast_rekeys test-top-onu $(addprefix test-onu-,$(TB_ONU_TESTS)) \
-	load-onu recovery-onu test-top-max_frame test-top-rx_dense test-top-merge_worst \
+	load-onu recovery-onu test-top-max_frame test-top-rx_dense test-top-merge_worst test-top-merge_reach test-25g-merge_reach \
 	test-top-layout-max_frame test-top-smoke-max_frame test-top-25g \
 	$(addprefix test-25g-,$(TB_25G_TESTS)) load-25g recovery-25g coverage-25g \
 	$(addprefix test-top-,$(TB_MC_TESTS)) $(addprefix test-top-smoke-,$(TB_MC_TESTS)) \
@@ -303,6 +304,15 @@ test-top-rx_dense: $(call TB_DEPS,default)
 
 test-top-merge_worst: $(call TB_DEPS,default)
 	$(call TB_RUN,default,merge_worst,$(TB_SEEDS_merge_worst))
+
+# merge_reach is merge_worst with the stated waits required to be reached. It
+# fails today (known issue in the README) and runs outside CI; the merge
+# unit test drives the worst sequence directly.
+test-top-merge_reach: $(call TB_DEPS,default)
+	$(call TB_RUN,default,merge_reach,$(TB_SEEDS_merge_reach))
+
+test-25g-merge_reach: $(call TB_DEPS,25g)
+	$(call TB_RUN,25g,merge_reach,$(TB_SEEDS_merge_reach))
 
 # KEY DERIVATION AND MESSAGE INTEGRITY
 # test-top-NAME runs on the default build, test-top-smoke-NAME and
