@@ -33,6 +33,11 @@ pnr_check_args = $(foreach run,$(2),--run $(run) $(call PNR_REPORTS,$(1)/$(run))
 # A unit's die is sized from its own netlist by the utilization of config.mk.
 PNR_VARIABLES = DESIGN_NAME=$(2) $(PNR_VARIABLES_$(patsubst pnr-%,%,$(1)))
 
+# The 25G register unit is sized at 30 %, because its 2,789 ports (the five
+# pipelines' results and counts, the management unit's request and response)
+# need more edge than a die at 40 % of its cells has.
+PNR_VARIABLES_25g-regs = CORE_UTILIZATION=30
+
 .PHONY: pnr pnr-onu pnr-25g $(addprefix pnr-,$(PNR_UNITS) whole) $(addprefix pnr-onu-,$(PNR_ONU_UNITS)) \
 	$(addprefix pnr-25g-,$(PNR_25G_UNITS))
 
