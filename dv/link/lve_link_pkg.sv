@@ -38,20 +38,6 @@ package lve_link_pkg;
   localparam int PID_OTHER_ENCRYPT = 16'h0103;
   localparam int PID_OTHER_CLEAR = 16'h0233;
 
-  // Management crypto
-  localparam int MC_TARGET = 'h180;
-  localparam int MC_MSG = 'h184;
-  localparam int MC_CTX0 = 'h188;
-  localparam int MIC0 = 'h198;
-  localparam int MIC1 = 'h19C;
-  localparam int MC_RESULT = 'h1A0;
-  localparam int MIC_FAILS = 'h1A4;
-  localparam int MSG_BASE = 'h800;
-  localparam int OP_SK_LOAD = 8;
-  localparam int OP_DERIVE = 9;
-  localparam int OP_MIC_GEN = 10;
-  localparam int OP_MIC_CHECK = 11;
-
   function automatic string engine_name(int engine);
     return engine == OLT ? "OLT" : "ONU";
   endfunction

@@ -26,29 +26,6 @@ package lve_tb_mc_pkg;
   import "DPI-C" function int lve_model_sk_last_ok(input int unsigned value);
   import "DPI-C" function int lve_model_mic_irq();
 
-  // MANAGEMENT REGISTERS
-  localparam int MC_TARGET = 'h180;
-  localparam int MC_MSG = 'h184;
-  localparam int MC_CTX0 = 'h188;
-  localparam int MIC0 = 'h198;
-  localparam int MIC1 = 'h19C;
-  localparam int MC_RESULT = 'h1A0;
-  localparam int MIC_FAILS = 'h1A4;
-  localparam int SK_CORR = 'h1A8;
-  localparam int SK_UNCORR = 'h1AC;
-  localparam int SK_LAST = 'h1B0;
-  localparam int SK_PASSES = 'h1B4;
-  localparam int MSG_BASE = 'h800;
-  localparam int MSG_WORDS = 512;
-  localparam int ARGUMENT_REGS[8] = '{'h180, 'h184, 'h188, 'h18C, 'h190, 'h194, 'h198, 'h19C};
-
-  localparam int OP_KEY_LOAD = 5;
-  localparam int OP_ZEROIZE = 7;
-  localparam int OP_SK_LOAD = 8;
-  localparam int OP_DERIVE = 9;
-  localparam int OP_MIC_GEN = 10;
-  localparam int OP_MIC_CHECK = 11;
-
   localparam int IRQ_SK_CORRECTED = 1 << 14;
   localparam int IRQ_SK_POISONED = 1 << 15;
   localparam int IRQ_MIC_MISMATCH = 1 << 16;

@@ -113,6 +113,29 @@ package lve_tb_pkg;
   import "DPI-C" function int lve_reg_ecc_last_uncorrectable(input int word);
   import "DPI-C" function int lve_reg_ecc_last_source(input int word);
 
+  // MANAGEMENT REGISTERS
+  localparam int MC_TARGET = 'h180;
+  localparam int MC_MSG = 'h184;
+  localparam int MC_CTX0 = 'h188;
+  localparam int MIC0 = 'h198;
+  localparam int MIC1 = 'h19C;
+  localparam int MC_RESULT = 'h1A0;
+  localparam int MIC_FAILS = 'h1A4;
+  localparam int SK_CORR = 'h1A8;
+  localparam int SK_UNCORR = 'h1AC;
+  localparam int SK_LAST = 'h1B0;
+  localparam int SK_PASSES = 'h1B4;
+  localparam int MSG_BASE = 'h800;
+  localparam int MSG_WORDS = 512;
+  localparam int ARGUMENT_REGS[8] = '{'h180, 'h184, 'h188, 'h18C, 'h190, 'h194, 'h198, 'h19C};
+
+  localparam int OP_KEY_LOAD = 5;
+  localparam int OP_ZEROIZE = 7;
+  localparam int OP_SK_LOAD = 8;
+  localparam int OP_DERIVE = 9;
+  localparam int OP_MIC_GEN = 10;
+  localparam int OP_MIC_CHECK = 11;
+
   // BEAT FLAGS OF THE MODEL
   localparam int BEAT_EMIT = 1 << 0;
   localparam int BEAT_START = 1 << 1;
@@ -160,7 +183,6 @@ package lve_tb_pkg;
   // ACCESS RULES
   localparam int PROT_AUTO = -1;
   localparam logic [2:0] PROT_SECURE_PRIVILEGED = 3'b001;
-  localparam int MC_TARGET_ADDR = 'h180;
 
   // LOGGING
   class lve_log;
@@ -327,7 +349,7 @@ package lve_tb_pkg;
     // writes, the CMD writes of opcodes 5 to 11 and every access from MC_TARGET up, and leaves
     // every other access normal, non-secure being the test's own choice.
     function logic [2:0] auto_prot(bit write, int address, int data);
-      if (address >= MC_TARGET_ADDR) return PROT_SECURE_PRIVILEGED;
+      if (address >= MC_TARGET) return PROT_SECURE_PRIVILEGED;
       if (write && address >= reg_addr("KEY0") && address <= reg_addr("KEY3"))
         return PROT_SECURE_PRIVILEGED;
       if (write && address == reg_addr("CMD") && data[3:0] >= 5 && data[3:0] <= 11)
