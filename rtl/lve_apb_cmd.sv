@@ -96,6 +96,7 @@ module lve_apb_cmd
   logic cmd_refused;
   logic mic_load;
   logic mic_fail;
+  logic mic_fail_q;
   logic mc_start;  // the CMD write sends the unit a request
   lve_ecc_inject_t session_inject;
   logic [KEY_W-1:0] key_words;
@@ -333,6 +334,16 @@ module lve_apb_cmd
   assign busy_o           = cmd_busy_q;
   assign done_o           = cmd_done_q;
   assign result_o         = cmd_result_q;
+  // A mismatch is counted and raised a cycle late. It depends on a zeroize CMD write in its own
+  // cycle, and the saturating count behind it did not fit that cycle in the 25G build.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mic_fail_q <= 1'b0;
+    end else begin
+      mic_fail_q <= mic_fail;
+    end
+  end
+
   assign read_word_o      = read_word_q;
   assign ended_o          = cmd_end || (cmd_start && start_bad);
   assign mc_start_o       = mc_start;
@@ -340,7 +351,7 @@ module lve_apb_cmd
   assign start_port_o     = MC_PORT_W'(start_port);
   assign key_o            = key_words;
   assign mic_load_o       = mic_load;
-  assign mic_fail_o       = mic_fail;
+  assign mic_fail_o       = mic_fail_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
