@@ -722,7 +722,8 @@ read.
 * MIC check (opcode 11) compares the MIC with MIC0, and MIC1 too for an
   8-byte MIC, as they were at the CMD write. It ends with ok on a match, and
   otherwise with MIC mismatch, which also adds one to MIC_FAILS (saturating
-  at 2^32 - 1) and sets IRQ_STATUS[16]. MIC0 and MIC1 are not changed.
+  at 2^32 - 1) and sets IRQ_STATUS[16], both in the cycle after CMD_STATUS
+  shows done. MIC0 and MIC1 are not changed.
 
 Access rules
 ~~~~~~~~~~~~
