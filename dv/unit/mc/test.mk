@@ -56,10 +56,17 @@ $(MC_K2_BUILD)/rtl/lve.f: $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv) dv/unit/m
 $(MC_K2_BUILD)/k2fault.f: $(MC_K2_BUILD)/rtl/lve.f dv/unit/mc/tb_lve_mc.sv
 	@printf '%s\n' "-F rtl/lve.f" "-F rtl/lve_macros_sim.f" "$(abspath dv/unit/mc/tb_lve_mc.sv)" > $@
 
-test-mc-k2fault: $(MC_K2_BUILD)/k2fault.f $(BUILD)/test/mc/dpi.so
+# The run leaves a result file, so that make test counts it with the unit tests.
+MC_K2_RESULT := $(MC_K2_BUILD)/k2fault.result
+TEST_RESULTS += $(MC_K2_RESULT)
+
+$(MC_K2_RESULT): $(MC_K2_BUILD)/k2fault.f $(BUILD)/test/mc/dpi.so FORCE
 	@log=$(MC_K2_BUILD)/sim.log; \
 	if $(call SIM,$<,tb_lve_mc_smoke,$(MC_K2_SEED),$(BUILD)/test/mc/dpi.so,+K2FAULT) > $$log 2>&1 \
 	    && grep -Eq '$(PASS_LINE)' $$log; \
-	then echo "test-mc-k2fault: pass, the self-test failed on the copy ($$log)"; \
-	else echo "test-mc-k2fault: fail, the self-test did not catch the fault ($$log)"; \
-	  grep -E '^ERROR' $$log | head -5; exit 1; fi
+	then echo pass > $@; echo "test-mc-k2fault: pass, the self-test failed on the copy ($$log)"; \
+	else echo fail > $@; echo "test-mc-k2fault: fail, the self-test did not catch the fault ($$log)"; \
+	  grep -E '^ERROR' $$log | head -5; fi
+
+test-mc-k2fault: $(MC_K2_RESULT)
+	@grep -qx pass $<
