@@ -57,7 +57,9 @@ PASS_LINE := ^[0-9]+ passed, 0 failed$$
 # and the slots past those go to whichever step has work waiting, so that
 # test and coverage take over the machine when the short steps end. The
 # mutant runner keeps its own MUTANT_JOBS. Every Verilator build converts
-# and compiles on CI_NPROC threads, to keep the machine's memory in bounds.
+# and compiles on CI_NPROC threads, to keep the machine's memory in bounds,
+# except the 25G coverage build, the longest chain, which takes
+# CI_COVERAGE_25G_NPROC.
 # A failing step does not stop the others. Each step's time goes to
 # $(BUILD)/ci/times, and the count of tests passed and failed closes the
 # output.
@@ -65,6 +67,7 @@ CI_STEPS := test coverage mutants link lint formal elab
 CI_JOBS ?= 14
 CI_NPROC ?= 2
 CI_MUTANT_JOBS ?= $(NPROC)
+CI_COVERAGE_25G_NPROC ?= 4
 
 # Test and coverage run four jobs at once, or share the slots of a calling
 # make that runs jobs side by side.
@@ -80,7 +83,8 @@ ci: $(TB_MODEL)
 
 ci-%: FORCE
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory NPROC=$(CI_NPROC) MUTANT_JOBS=$(CI_MUTANT_JOBS) $*; status=$$?; \
+	$(MAKE) --no-print-directory NPROC=$(CI_NPROC) MUTANT_JOBS=$(CI_MUTANT_JOBS) \
+	  COVERAGE_25G_NPROC=$(CI_COVERAGE_25G_NPROC) $*; status=$$?; \
 	echo "$* $$(( $$(date +%s) - start )) s, exit $$status" > $(BUILD)/ci/$*.time; exit $$status
 
 # LINK TEST
@@ -225,7 +229,7 @@ gate-reset: $(GATE_NETLIST)
 # simulator only are top-level tests, which run here in the coverage builds
 # of dv/tb/test.mk. Every build of COVERAGE_TOP_BUILDS must have top-level
 # runs, so that a build left out of that file fails here. Their builds are
-# the longest, so they start first.
+# the longest, so they start first, the 25G build ahead of the others.
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_TESTS = $(foreach test,$(TESTS),$(if $($(test)_SIM_ONLY),,$(test)))
 COVERAGE_UNIT_DATA = $(foreach test,$(COVERAGE_TESTS),$(foreach seed,$($(test)_SEEDS), \
@@ -233,13 +237,20 @@ COVERAGE_UNIT_DATA = $(foreach test,$(COVERAGE_TESTS),$(foreach seed,$($(test)_S
 COVERAGE_TOP_BUILDS := smoke layout onu 25g
 COVERAGE_TOP_DATA = $(TB_COVERAGE_RESULTS:.result=.dat)
 
+# The 25G coverage build is the longest chain in CI, over 120 MB of C++ in
+# more than 300 files, so it may compile on more threads than NPROC.
+COVERAGE_25G_BUILD := $(TB_BUILD)/coverage-25g/Vtb
+COVERAGE_25G_NPROC ?= $(NPROC)
+$(COVERAGE_25G_BUILD): override NPROC := $(COVERAGE_25G_NPROC)
+
 coverage:
 	@rm -rf $(COVERAGE_DIR); mkdir -p $(COVERAGE_DIR)
 	@missing=0; for config in $(COVERAGE_TOP_BUILDS); do \
 	  case " $(TB_COVERAGE_RESULTS) " in *" $(TB_COVERAGE_DIR)/$$config-"*) ;; \
 	  *) echo "coverage: no top-level run on the $$config build"; missing=1 ;; esac; done; \
 	  [ $$missing -eq 0 ]
-	@$(MAKE) --no-print-directory $(SUB_JOBS) -k coverage-top $(addprefix coverage-,$(COVERAGE_TESTS))
+	@$(MAKE) --no-print-directory $(SUB_JOBS) -k $(COVERAGE_25G_BUILD) coverage-top \
+	  $(addprefix coverage-,$(COVERAGE_TESTS))
 	@missing=0; for data in $(COVERAGE_UNIT_DATA); do \
 	  [ -s $$data ] || { echo "coverage: no data in $$data"; missing=1; }; done; \
 	  [ $$missing -eq 0 ]
