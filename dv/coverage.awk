@@ -54,6 +54,7 @@ $1 == "BRDA" && NF == 5 {
 $1 == "BRF" && NF == 2 {
     if (design) {
         branches += $2
+        file_branches[current] += $2
     }
     next
 }
@@ -61,6 +62,7 @@ $1 == "BRF" && NF == 2 {
 $1 == "BRH" && NF == 2 {
     if (design) {
         branches_covered += $2
+        file_branches_covered[current] += $2
     }
     next
 }
@@ -76,6 +78,12 @@ END {
     }
     for (key in lines_found) {
         lines++
+        file = key
+        sub(/:[0-9]+$/, "", file)
+        file_lines[file]++
+        if (key in lines_hit) {
+            file_lines_covered[file]++
+        }
     }
     for (key in lines_hit) {
         lines_covered++
@@ -88,6 +96,21 @@ END {
     branch_percent = 100 * branches_covered / branches
     printf "coverage: lines %.1f%% (%d/%d), branches %.1f%% (%d/%d)\n", \
         line_percent, lines_covered, lines, branch_percent, branches_covered, branches
+
+    # Files below the target, for the reader. Only the totals decide.
+    for (file in file_lines) {
+        if (100 * file_lines_covered[file] < min * file_lines[file]) {
+            printf "coverage: %s lines %.1f%% (%d/%d)\n", file, \
+                100 * file_lines_covered[file] / file_lines[file], file_lines_covered[file], file_lines[file]
+        }
+    }
+    for (file in file_branches) {
+        if (100 * file_branches_covered[file] < min * file_branches[file]) {
+            printf "coverage: %s branches %.1f%% (%d/%d)\n", file, \
+                100 * file_branches_covered[file] / file_branches[file], file_branches_covered[file], \
+                file_branches[file]
+        }
+    }
     if (line_percent < min || branch_percent < min) {
         printf "coverage: below %d%%\n", min
         exit 1
