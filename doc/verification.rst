@@ -557,14 +557,45 @@ The formal proofs are listed with their assumptions in
 ``dv/formal/README.rst``. The two Murphi models and what they leave out are
 described under "Protocol models" in ``doc/microarchitecture.rst``. The
 mutant table and how it is drawn are in ``dv/mutants/README.rst``.
-The mutant table holds 46 one-line faults, each with the test that must
-catch it. Ten of them were drawn from the lines that the build roles added.
-Faults in those lines are caught by the ONU instances of the unit benches or
-by ``top_onu_errors``, the errors test of the ONU build. Every fault is killed
-except two equivalent mutants. Both waived mutants are proved equivalent by eqy with ``make
-mutant-proofs``, which runs outside CI. It took 750 s for m09 and 170 s for
-m35 with NPROC=2. The m35 proof is sequential, because the two designs agree
-only in states reachable from reset.
+Key derivation and message integrity add three proof jobs:
+
+============  =============================================  ============  ===================  ========
+job           property                                       engine        depth                CPU time
+============  =============================================  ============  ===================  ========
+sk_ecc        the six code properties of the key store over  abc pdr       unbounded (no        210 s
+              every 10-bit row with the session-key row                    state)
+              maps, and full rank of the 14 x 10 map
+mc_bound      every command of the CMAC sequencer ends       smtbmc yices  k-induction, k = 4   4 s
+              within its bound, 128 ONUs
+mc_bound_onu  the same with the ONU build's one ONU          smtbmc yices  k-induction, k = 4   4 s
+============  =============================================  ============  ===================  ========
+
+``sk_ecc`` has free inputs only. The command bound harness holds the
+sequencer and the core as the unit connects them, proves every opcode and
+every length up to 2,048 bytes without a deep bounded run, and leaves out the
+session-key store and the message buffer. It assumes that a request comes
+only after the self-test and while the unit is idle, or is a zeroize during a
+message command, that no message is longer than 2,048 bytes, and that the
+store answers within its own timing (the first request taken within 4
+cycles, a read answered 2 to 4 cycles after it is taken, a write 2 to 3, a
+zeroize within ONUs + 2). The store's own assertions check these bounds in
+every simulation, and the unit testbench runs the bound as
+``command_bound_a`` at each of its seeds. The bound of the self-test and
+buffer clear out of reset is not proved.
+
+The mutant table holds 61 one-line faults, each with the test that must
+catch it. Twelve were drawn from the lines that key derivation and message
+integrity added. Nine of them run in the unit testbench of the management
+crypto unit, and three in the access and session-key tests of the smoke
+build. Rows m28, m42, m52 and m54 left the table because this release
+rewrote their lines: the AES round's constant became an input, the ECC
+encoder's row map became the parameter ``ROW_MASKS``, and the register
+block's refusal gained the management opcodes. No row was drawn to replace
+them, so the AES pipeline and ``top_onu_errors`` have no row left. The last
+run killed 60 of 61 rows and waived m35, the equivalent mutant that ``make
+mutant-proofs`` proves with eqy outside CI (not rerun for this release; its
+line is unchanged). m09 left at release 1.3. The m35 proof is sequential,
+because the two designs agree only in states reachable from reset.
 
 Netlists
 --------
