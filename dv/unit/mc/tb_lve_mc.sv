@@ -296,8 +296,15 @@ module tb_lve_mc_bench
   // Flips go onto clean rows only, so that no pending write-back of the scrub
   // can overwrite them.
   if (FLOP_STORE) begin : g_door
+    // Each row is named by a constant index, because Verilator refused now and then to store
+    // into the flop array at an index known only at run time.
     task automatic flip(int row, logic [CODE_W-1:0] mask);
-      dut.u_sk_store.u_ram.g_flops.mem_q[row] = dut.u_sk_store.u_ram.g_flops.mem_q[row] ^ mask;
+      for (int index = 0; index < ROWS; index++) begin
+        if (index == row) begin
+          dut.u_sk_store.u_ram.g_flops.mem_q[index] =
+              dut.u_sk_store.u_ram.g_flops.mem_q[index] ^ mask;
+        end
+      end
     endtask
   end else begin : g_door
     initial if (ROWS > 256) $fatal(1, "the backdoor reaches only the first row of macros");
