@@ -127,12 +127,14 @@ The tools that run each step, with their versions, are listed in
 | `make model` | the Murphi models in `dv/murphi` (outside CI) |
 | `make load`, `make recovery` | the one-million-cycle load run and the 10,000-fault campaign, in Verilator on the default build (outside CI) |
 | `make load-onu`, `make recovery-onu`, `make load-25g`, `make recovery-25g` | the same on the ONU and 25G builds (outside CI; `TB_LONG_TOOL=sim` runs them in the simulator) |
-| `make synth` | the default build synthesized and timed at the slow corner (outside CI); `SYNTH_TOP=lve_top_onu` or `SYNTH_TOP=lve_top_25g` takes the ONU or 25G build |
+| `make synth` | the default build synthesized and timed at the slow corner (outside CI); `SYNTH_TOP=lve_top_onu` or `SYNTH_TOP=lve_top_25g` takes the ONU or 25G build, and `SYNTH_TOP=lve_top_layout SYNTH_EXTRA_FILES=syn/lve_top_layout.sv` or `SYNTH_TOP=lve_top_smoke SYNTH_EXTRA_FILES=dv/lint/lve_top_smoke.sv` the layout or smoke build |
 | `make pnr` | every unit of the layout build through synthesis, the router, the equivalence check of the routed netlist and the layout check (outside CI); `PNR_UNITS=...` picks units |
 | `make pnr-whole` | the same for the whole layout build (outside CI) |
 | `make pnr-onu`, `make pnr-25g` | every unit of the ONU or 25G build, the same way (outside CI); `PNR_ONU_UNITS=...` and `PNR_25G_UNITS=...` pick units |
 | `make eq-layout`, `make gate` | the equivalence check of an existing layout netlist, and its gate-level runs from X (outside CI) |
 | `make ecc_long` | the key store flip test for twelve rounds at two more seeds, in Verilator on the default build (outside CI) |
+| `make bounds` | the merge search and the 25G admission model at their documented settings, failing on any bound passed (outside CI) |
+| `make test-mc-k2fault`, `make test-top-merge_reach`, `make test-25g-merge_reach` | the unit testbench of the management crypto unit on a copy of the RTL with a deliberate K2 fault, which must fail the self-test (in `make test`); merge_worst with the stated merge waits required to be reached (outside CI, fails today, see known issues) |
 
 A clean clone with an empty HOME passed `.ci/run` in 27 minutes 41 seconds
 on 8 cores while load, synthesis and layout runs shared the machine at a load
@@ -152,15 +154,18 @@ unless the row says otherwise.
 | --- | --- | --- | --- |
 | Latency, unbackpressured beats | 48 cycles, no variation | 48 min, 48 max over 34,652 beats on both directions; 48 over all 3,169,200 beats of the load run; both with the scrubber at its shortest interval and repairs forced by single flips | `make test-top-latency TB_TOOL=verilator` and `make load`, default, Verilator |
 | Latency, ONU build, both directions | 48 cycles, no variation | 48 min, 48 max over 1,909 beats, with US bursts after idle gaps; 48 over all 382,855 beats of the ONU load run; both with repairs forced by single flips | `make test-onu-latency TB_TOOL=verilator` and `make load-onu`, onu, Verilator |
-| Latency, 25G build, both directions | 48 cycles, no variation | 48 min, 48 max over 9,248 beats; 48 over all 2,243,708 unheld beats of the 25G load run | `make test-25g-latency` and `make load-25g TB_LONG_TOOL=sim`, 25g, simulator |
+| Latency, 25G build, both directions | 48 cycles, no variation | 48 min, 48 max over 9,248 beats; 48 over all 2,243,708 unheld beats of the 25G load run in the simulator and all 2,240,472 in Verilator | `make test-25g-latency` and `make load-25g`, 25g, simulator and Verilator |
 | Load: 16 port-directions at line rate, 16-byte fragments, 1,000,000 cycles | no US stall, no deadline miss | 100.0 % of line rate offered on all 16; 0 deadline misses; no US drop; 1,558,971 blocks issued for 1,558,971 needed, every one recorded for the reuse rule and none used twice | `make load`, default, Verilator, seed 1 |
 | Load, ONU build: both directions at line rate on 16-byte fragments, US in bursts with gaps, 1,000,000 cycles | no receive stall, no deadline miss | DS (receive) 100.0 % of line rate, US (transmit) 88.9 % offered in bursts separated by idle line words, with 400 stretches of one-beat bursts at a packet every two cycles; 0 deadline misses; no DS contract error; 188,748 blocks issued for 188,748 needed, all recorded for the reuse rule | `make load-onu`, onu, Verilator, seed 1 |
-| Load, 25G build: 8 port-directions at 25 Gb/s on 16-byte fragments, 1,000,000 cycles, with 84 transmit surges after idle gaps, 89 stretches of 8-byte receive fragments at the contract rate and 92 of realigned tails | no receive stall or contract error, no deadline miss, every transmit output at line rate | receive 100.0 % of line rate offered and carried on all 4 ports; transmit 100.6 to 100.7 % offered and carried; 0 deadline misses; no contract error; 2,199,251 blocks issued for 2,199,251 needed, all recorded for the reuse rule | `make load-25g TB_LONG_TOOL=sim`, 25g, simulator, seed 1 |
-| Pipeline occupancy under load | reported | 39.1 % on each of the 4 pipelines (default); 19.0 % on the ONU's one pipeline; 25G: 44 % on average, 91.2, 69.8, 40.5, 15.5 and 3.4 % on pipelines 0 to 4, which take grants by rank | `make load`, `make load-onu` (Verilator), `make load-25g` (simulator) |
+| Load, 25G build: 8 port-directions at 25 Gb/s on 16-byte fragments, 1,000,000 cycles, with 84 transmit surges after idle gaps, 89 stretches of 8-byte receive fragments at the contract rate and 92 of realigned tails | no receive stall or contract error, no deadline miss, every transmit output at line rate | receive 100.0 % of line rate offered and carried on all 4 ports; transmit 100.6 to 100.7 % offered and carried; 0 deadline misses; no contract error; 2,199,251 blocks issued for 2,199,251 needed, all recorded for the reuse rule. In Verilator (92 surges, 92 dense stretches, 86 realigned tails, its own random stream): receive 100.0 % and transmit 100.7 % offered and carried on all 4 ports, 0 misses, no contract error, 2,194,903 blocks issued for 2,194,903 needed, all recorded | `make load-25g TB_LONG_TOOL=sim` (simulator) and `make load-25g` (Verilator), 25g, seed 1 |
+| Pipeline occupancy under load | reported | 39.1 % on each of the 4 pipelines (default); 19.0 % on the ONU's one pipeline; 25G: 44 % on average, 91.2, 69.8, 40.5, 15.5 and 3.4 % on pipelines 0 to 4, which take grants by rank (91.7, 70.2, 40.3, 14.7 and 3.1 % in Verilator) | `make load`, `make load-onu` (Verilator), `make load-25g` (simulator) |
 | Recovery after 10,000 injected input faults | at least 99 % of ports correct at the next fragment | default: 17,867 of 17,867 probes correct (100 %); onu: 17,724 of 17,724 probes correct (100 %); 25g: 17,915 of 17,915 (100 %); all 10,000 faults injected in each | `make recovery`, `make recovery-onu` (Verilator), `make recovery-25g TB_LONG_TOOL=sim` (simulator), seed 7 |
 | DS throughput, one port, long encrypted fragments | one beat a cycle | default: one beat a cycle, TREADY never low; 25g: 15,643 of 15,643 beats offered accepted in 16,000 cycles, a beat a cycle, with a block per beat | `make test-top-throughput`, default; `make test-25g-throughput`, 25g; simulator |
 | Scrub pass at full load | within the specification's bound, 258 (max(N, 7) + 80) cycles | every port's passes within the bound at intervals 16 and 1, with all 16 port-directions at line rate | `make test-top-ecc_scrub_rate`, default, simulator (CI) |
-| Clock, slow corner (ASAP7 RVT, SS), synthesis | 533 MHz (1.876 ns) | default: met with 98 ps to spare by the synthesis estimate of the layout, 1,312,091 cells, 328,526 registers, 104 macros (release 1.2: 1,296,727 cells, 325,924 registers, 98 ps); onu: met with 12 ps, 178,210 cells, 44,270 registers, 2 macros; 25g: met with 103 ps, 827,254 cells, 192,673 registers | `make synth`, default; `make synth SYNTH_TOP=lve_top_onu`, onu; `make synth SYNTH_TOP=lve_top_25g`, 25g |
+| Key derive, time from the CMD write to done | within 60 cycles more than a key load of the same slot | 52 cycles more (60 against 8), the same with the fragment path idle and at full load | `make test-top-mc_timing`, default, simulator |
+| MIC generate and check, time from the CMD write to done | 200 cycles for 48 bytes, 3,400 for 2,048 bytes | 164 cycles for 48 bytes, 2,914 for 2,048 bytes, the same idle and at full load; the unit alone 95 + 22 ceil(n / 16) cycles | `make test-top-mc_timing`, default, simulator; `make test-mc` |
+| Clock, slow corner (ASAP7 RVT, SS), synthesis | 533 MHz (1.876 ns) | default: met with 94 ps to spare by the synthesis estimate of the layout, 1,324,409 cells, 333,570 registers, 117 macros (release 1.3: 1,312,091 cells, 328,526 registers, 104 macros, 98 ps); onu: met with 32 ps, 193,029 cells, 47,600 registers, 3 macros; 25g: met with 79 ps, 832,943 cells, 196,804 registers, 71 macros; layout: met with 68 ps, 385,769 cells, 92,300 registers, 30 macros; smoke: met with 49 ps, 200,628 cells, 47,959 registers, 17 macros | `make synth` with `SYNTH_TOP` as above, each build |
+| AES pipeline, synthesis of the unit, before and after the round constant and final round became inputs | within a few percent of release 1.3 | release 1.3 and 1.4 give byte-identical netlists: 45,244 cells, 5,962 registers, 6,452.8 um^2, met with 28 ps; the default build's four pipelines hold 23,692 registers in both releases | the synthesis step of `make pnr-aes_pipe`, layout unit top |
 | Layout at 533 MHz per unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 25g, this release's RTL: met by all 7 units (worst setup slack 178.77 ps at WC in the intake, worst hold slack 6.18 ps at WC in the intake, hold buffers at most 1.1 % of a unit's cells). Release 1.2's RTL: met by all 8 units of the layout build (worst setup 209.55 ps, worst hold 5.32 ps, both at WC) and all 7 units of the ONU build (worst setup 142.11 ps, worst hold 5.93 ps) (doc/microarchitecture.rst, Layout) | `make pnr-25g`, 25g; `make pnr`, layout; `make pnr-onu`, onu |
 | Layout at 533 MHz, whole layout build | reported | release 1.2's RTL: met, every net routed, no router DRC violation, setup slack 186.85 ps at WC, hold slack 12.58 ps at BC, 1,993 hold buffers in 398,005 cells, 26 macros; not run on this release's RTL | `make pnr-whole`, layout |
 | Equivalence of the routed netlists | proved | every routed netlist of those runs proved equal to its RTL: the 7 units of the 25G build on this release's RTL; the 8 layout units, 7 ONU units and the whole layout build on release 1.2's | `make pnr-25g`, `make pnr`, `make pnr-whole`, `make pnr-onu` |
@@ -178,25 +183,60 @@ simulator on the 10G long runs was not rerun for this release.
 
 Each line is a miss, a part not yet built or a weakness we know of.
 
-- The layout, whole-layout and ONU unit layouts, their equivalence proofs
-  and the gate-level runs were not run again on this release's RTL, in which
-  every unit changed with the wider frame fields. Their rows below are from
-  release 1.2. The 25G units were laid out on this release's RTL.
+- `make test-top-merge_reach` and `make test-25g-merge_reach` fail. They
+  require the stated merge waits to be reached at the top level, and the
+  largest transmit wait seen is 4 of 5 at 10G and 6 of 7 at 25G, with no
+  transmit op ahead by age at 25G, because the key load's command must reach
+  the merge exactly one cycle (two at 25G) after a repair, which the bus
+  cannot see. They run outside CI. The merge unit test replays the worst
+  sequence directly and reaches both waits, and merge_worst checks in CI
+  that no wait passes its bound.
 - The equivalence proof of a netlist takes every x of the reference as a
-  don't-care when the reference writer reports one. In the layout and ONU
-  builds of release 1.2 the only x was the unreachable default of the FIFO
-  and pending counters' two-way selects (doc/microarchitecture.rst, Layout).
-  The reference of the 25G build's port control, CB generator and scheduler
-  units also reports an x, which was not traced to its line.
+  don't-care when the reference writer reports one. In the layout build's
+  references of port control, the CB generator, the scheduler, the
+  management unit (516 two-way selects in the session-key store) and the
+  whole build, a script traced every x-default select: each drives a hold
+  multiplexer that picks it only when one of the select's own conditions is
+  true, so the x is never chosen. The same x in the ONU and 25G references
+  of these units was not traced again.
+- The session-key store's RAM keeps the codeword of the last row read on
+  its read port (flops in the ONU build, the macro outputs elsewhere) until
+  the next read, although every register of the unit that held the key is
+  cleared after its command.
+- The 25G build's Verilator load run ran on the RTL before the register
+  block counted a MIC mismatch a cycle later, a change in the register block
+  only. Every other load, latency and recovery run and every synthesis ran
+  on the final RTL. The unit layouts other than the register unit ran on an
+  earlier commit that differs from the final RTL in comments and in the read
+  of a one-row RAM, which leaves their netlists unchanged (port control's
+  was synthesized again and is byte-identical), and the management unit's
+  layout ran before that change to the register block, which it does not
+  hold.
+- The register block `lve_apb_regs` still holds 641 lines of logic after
+  its command flow moved to `lve_apb_cmd`, above the house limit of about
+  600. Its ECC counts could move into a module of their own.
+- The command bound is proved for every command of the CMAC sequencer, but
+  the bound of the self-test and buffer clear out of reset is not.
+- The mutant rows m28, m42, m52 and m54 left the table because this release
+  rewrote their lines, and no row was drawn to replace them, so the AES
+  pipeline and `top_onu_errors` have no mutant row.
+- The unit testbench of the management crypto unit reaches only the first
+  macro row of session rows through its backdoor (256 rows), which covers its
+  smoke and ONU configurations. The top-level backdoor reaches every row.
+- In `mc_keys` the zeroizing refusal of a key load cannot be reached through
+  a derive, because a CMD write during a zeroize ends with PSLVERR, and an
+  ONU out of range is tested only on the ONU build (the 7-bit field names no
+  ONU past 127). `mc_access` checks a key load with the key registers not
+  written against the testbench's own expectation, because the model's
+  interface cannot reach that case.
+- The injection mask of a key load is written twice, in the key store and
+  in the session-key store.
+- CI's time was measured only on a loaded machine for this release (see
+  doc/verification.rst), not on an idle one.
 - The transmit backlog of the 25G build (48 blocks for its 4 ports) rests on
-  a cycle model of the keystream path (`dv/unit/ks_sched/admission.c`, run
-  by hand) and on the simulations, not on a closed proof
+  a cycle model of the keystream path (`dv/unit/ks_sched/admission.c`, `make
+  bounds`) and on the simulations, not on a closed proof
   (doc/microarchitecture.rst, 25G build).
-- The default and ONU builds' load, recovery and latency runs, and the 25G
-  build's, ran on the RTL before the frame tracker kept its successor counts
-  in registers, a change for timing only that the intake unit test and the
-  CI run cover. The 25G load and recovery runs ran in the simulator; the
-  Verilator run of `make load-25g` was not repeated on the final tree.
 - On a transmit direction, after the sink has held TREADY low, the delay line
   drains one entry a cycle, including entries of dropped fragments, so the
   output can run a few cycles behind until a gap in the input. The
@@ -206,14 +246,14 @@ Each line is a miss, a part not yet built or a weakness we know of.
   of its tests there, and all of them in the simulator only outside CI
   (`make test-top-25g`). The default build runs in Verilator in `make load`,
   `make recovery` and `TB_TOOL=verilator`.
-- The Murphi models were not changed for this release. The protocol model
+- The Murphi models were not changed for this release and leave out the
+  management commands. The protocol model
   never runs US traffic and zeroize together, and checks liveness only
   without both. The pipeline model leaves out frame counts that go down
   after a switch, the broadcast context and a second ONU. Neither model
   includes the ONU's roles, the scrubber, repairs, poisoning or the merge's
   transmit age rule; those rules were checked by the unit and top-level tests
-  and by the merge search `dv/unit/port_ctrl/merge_wait.c`, which is run by
-  hand.
+  and by the merge search `dv/unit/port_ctrl/merge_wait.c` (`make bounds`).
 - The burst test changes no frame length in the middle of a frame and
   combines no burst error with a header, descriptor or length fault on the
   same fragment.
