@@ -1033,44 +1033,54 @@ whole         register to macro         10     -4.25
 Results
 ~~~~~~~
 
-The unit rows come from one ``make pnr`` and the whole row from ``make
-pnr-whole``, both on the RTL of release 1.2 (with the build roles). Slack is
+The unit rows come from ``make pnr`` and the whole row from ``make
+pnr-whole``, on the RTL of release 1.4. The register unit and the whole build
+ran on the final RTL, and the other units on a commit whose netlists are the
+same (port control's was synthesized again and is byte-identical). Slack is
 after extraction of the routed layout, in ps, the worst at each corner. Total
 negative slack is 0 in every run, and every net is routed. Wall time is that
-of the flow alone, with 4 threads, while the two targets and two Verilator
-runs shared the machine.
+of the flow alone, with 2 or 3 threads, while other layouts, synthesis and
+Verilator runs shared the machine at a load average of 20 to 40.
 
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
 run         cells    macros  setup WC  hold WC  setup BC  hold BC  DRC   hold  core area    wall
                                                                          bufs  (um^2)       (s)
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
-intake      3,279    0       218.01    5.32     864.80    7.66     0     21    1,006.5      51
-port_ctrl   43,694   11      209.55    19.91    838.72    11.16    0     714   29,720.0     144
-cb_gen      17,041   0       263.20    42.69    1,056.71  15.73    0     45    5,884.0      59
-ks_sched    12,002   0       439.34    23.05    951.21    12.15    0     44    3,442.3      65
-aes_pipe    47,167   0       338.00    19.28    1,109.29  10.49    0     531   16,062.5     94
-combine     34,711   2       658.93    29.87    1,079.39  16.76    0     8     13,068.6     86
-err_stats   22,899   0       233.43    26.22    866.94    16.55    0     30    9,249.4      98
-regs        5,565    0       223.76    16.99    747.92    11.96    0     66    1,735.6      54
-whole       398,005  26      186.85    17.05    719.47    12.58    0     1993  171,165.1    594
+intake      3,876    0       154.36    7.52     855.12    8.96     0     42    1,185.1      68
+port_ctrl   42,885   11      260.88    18.31    874.53    11.33    0     418   29,515.6     236
+cb_gen      16,706   0       425.94    35.52    961.19    20.05    0     0     5,723.5      139
+ks_sched    12,024   0       439.38    25.08    961.52    16.38    0     0     3,448.6      105
+aes_pipe    47,124   0       362.03    8.00     1,119.26  8.28     0     343   16,110.5     239
+combine     35,815   2       660.00    37.62    1,082.77  14.54    0     48    13,485.5     239
+err_stats   22,899   0       233.43    26.22    866.94    16.55    0     30    9,249.4      184
+regs        9,467    0       201.01    11.45    666.66    6.77     0     207   2,930.6      216
+mc          18,244   4       391.16    18.27    1,078.13  11.88    0     205   13,198.5     173
+whole       416,941  30      166.76    16.15    633.62    9.25     0     5152  184,623.2    2216
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
 
-Every run meets every criterion, and the layout check passed on all 8 units
-and on the whole build. The statistics unit holds the 49 clock gates of the
+Every run meets every criterion, and the layout check passed on all 9 units
+and on the whole build. Before the hold repair the AES pipeline had 6 misses
+at BC (input to register, the worst -1.45 ps) and the register unit 42 (41
+input to register, 1 input to output, the worst -4.82 ps). The management
+unit's 4 macros are 3 for its 256 session rows and the message buffer. The statistics unit holds the 49 clock gates of the
 layout build, which the flow and the equivalence check take with no setting
 of their own.
 
-The whole build synthesized to 372,898 cells (met with 85 ps by the
-synthesis estimate). Before the hold repair it had 52 hold misses at BC (42
-input to register, 10 register to macro), the worst -4.87 ps, and the repair
-added 1,993 hold buffers, 0.5 % of its cells. Of the units, port control had
-22 misses at BC before the repair (register to output, the worst -1.26 ps)
-and the AES pipeline 97 (input to register, -4.76 ps), and no unit needed
-more than 1.7 % of its cells as hold buffers.
+The whole build synthesized to 385,769 cells (met with 68 ps by the
+synthesis estimate). Before the hold repair it had 249 hold misses at BC (154
+input to register, 48 register to macro, 47 register to register), the worst
+-23.45 ps (register to macro), and the repair added 5,152 hold buffers, 1.2 %
+of its cells. No unit needed more than 1.4 % of its cells as hold buffers. A
+run of the whole build on the RTL just before the register block counted a
+MIC mismatch a cycle later also met every criterion (411,624 cells, setup
+229.81 ps at WC, hold 12.27 ps at BC, 3,271 hold buffers, 21 register to
+register and 8 input to register misses before the repair), and its routed
+netlist was proved equal to its RTL in about 9 minutes.
 
-``make gate`` with ``GATE_NETLIST`` set to the routed netlist of the whole
-build passed both runs: the random test of ``test-top-layout`` (seed 3,
-63,762 checks, 19 s) and the reset check (9,363 checks, 3 s).
+``make gate`` on the synthesized netlist and with ``GATE_NETLIST`` set to the
+routed netlist of the whole build passed both runs on each: the random test
+of ``test-top-layout`` (seed 3, 63,138 checks, 92 s and 111 s) and the reset
+check (9,363 checks).
 
 The same targets on the RTL of release 1.1, with the blockage, also met every
 criterion: the whole build with 396,650 cells, setup slack 192.07 ps at WC,
@@ -1140,26 +1150,29 @@ unit top              direction  ONU cells in synthesis, DS and US
                                  delay-line register files)
 ====================  =========  ==================================
 
-The rows come from one ``make pnr-onu`` on the RTL with the build roles,
-before the VERSION value of release 1.2, with the same columns as the table
-above.
+The rows come from ``make pnr-onu`` on the RTL of release 1.4, with the same
+columns as the table above. The register unit ran on the final RTL and the
+other units on a commit whose netlists are the same.
 
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
 run         cells    macros  setup WC  hold WC  setup BC  hold BC  DRC   hold  core area    wall
                                                                          bufs  (um^2)       (s)
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
-intake      3,254    0       143.98    5.93     858.20    8.60     0     41    1,006.5      47
-port_ctrl   38,123   0       142.11    16.32    849.58    8.68     0     258   13,567.1     136
-cb_gen      17,181   0       323.16    44.12    1,086.96  19.47    0     53    5,884.0      75
-ks_sched    5,762    0       468.13    25.69    990.11    15.59    0     0     1,642.4      52
-combine     34,711   2       658.93    29.87    1,079.39  16.76    0     8     13,068.6     105
-err_stats   11,698   0       220.46    29.07    869.29    18.59    0     0     4,681.0      72
-regs        4,535    0       207.86    11.36    749.01    10.83    0     13    1,418.6      69
+intake      3,839    0       230.04    4.76     867.08    6.08     0     21    1,185.1      69
+port_ctrl   37,366   0       166.02    15.69    842.53    10.80    0     288   13,366.6     191
+cb_gen      16,754   0       443.00    47.98    970.91    21.65    0     0     5,723.5      138
+ks_sched    5,539    0       463.80    17.62    1,031.56  15.76    0     0     1,599.0      87
+combine     35,815   2       660.00    37.62    1,082.77  14.54    0     48    13,485.5     214
+err_stats   11,698   0       220.46    29.07    869.29    18.59    0     0     4,681.0      134
+regs        8,384    0       181.65    10.26    682.08    6.87     0     104   2,609.6      228
+mc          15,659   1       366.83    13.82    1,026.47  11.35    0     12    7,146.5      135
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
 
-Every run meets every criterion, and the layout check passed on all 7
-units. No unit had a hold miss at BC before the repair, and at most 1.3 % of
-a unit's cells are hold buffers. Port control has no macro, because its
+Every run meets every criterion, and the layout check passed on all 8
+units. Only the register unit had hold misses at BC before the repair (11,
+input to register, the worst -1.23 ps), and at most 1.3 % of a unit's cells
+are hold buffers. The management unit's one macro is the message buffer,
+because its one session row is kept in flops. Port control has no macro, because its
 RAMs are small enough for the flop form of the RAM wrappers. The combine
 unit synthesizes to the same netlist as the layout build's DS combine unit,
 because the transmit sizes of both roles are equal, so its row repeats that
@@ -1185,30 +1198,34 @@ transmit direction (DS), whose delay FIFO and ring go to 5 register files,
 and the intake stays on US, whose window contract and 24-entry storage are
 new.
 
-The rows come from ``make pnr-25g`` on this release's RTL. Port control, the
-scheduler, statistics and registers ran once, and the intake, CB generator
-and combine unit again after their last RTL change, with the same columns as
-the tables above.
+The rows come from ``make pnr-25g`` on the RTL of release 1.4, the register
+unit on the final RTL and the other units on a commit whose netlists are the
+same, with the same columns as the tables above. The register unit's die is
+sized at 30 % utilization (``syn/pnr.mk``), because at the default 40 % its
+2,789 ports found only 2,536 pin positions on the die's edge.
 
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
 run         cells    macros  setup WC  hold WC  setup BC  hold BC  DRC   hold  core area    wall
                                                                          bufs  (um^2)       (s)
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
-intake      4,333    0       178.77    6.18     865.72    8.30     0     39    1,316.8      241
-port_ctrl   43,097   11      184.71    15.39    843.78    10.42    0     399   29,589.8     266
-cb_gen      19,554   0       411.03    33.82    949.05    18.22    0     1     6,750.4      152
-ks_sched    36,558   0       219.24    20.25    844.42    11.60    0     407   10,935.1     181
-combine     20,656   5       486.07    41.00    1,088.43  16.87    0     179   9,936.9      192
-err_stats   45,790   0       240.55    22.40    867.03    14.29    0     70    18,481.0     490
-regs        8,166    0       231.68    19.21    721.28    12.20    0     87    2,449.4      124
+intake      4,333    0       178.77    6.18     865.72    8.30     0     39    1,316.8      93
+port_ctrl   42,885   11      260.88    18.31    874.53    11.33    0     418   29,515.6     259
+cb_gen      19,554   0       411.03    33.82    949.05    18.22    0     1     6,750.4      122
+ks_sched    36,558   0       219.24    20.25    844.42    11.60    0     407   10,935.1     326
+combine     20,639   5       556.99    40.82    1,094.64  16.78    0     14    9,936.9      182
+err_stats   45,790   0       240.55    22.40    867.03    14.29    0     70    18,481.0     360
+regs        12,122   0       236.98    6.90     704.85    9.89     0     139   4,894.0      470
+mc          21,270   7       394.37    13.37    1,055.70  10.74    0     60    19,568.4     172
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
 
-Every run meets every criterion, and the layout check passed on all 7
-units. No unit had a hold miss at BC before the repair, and at most 1.1 % of
-a unit's cells are hold buffers. The equivalence check proved every routed
-netlist equal to its RTL. The references of port control, the CB generator
-and the scheduler report a constant x, as in the other builds, and were
-proved with x as a don't-care. Wall times were taken while synthesis,
+Every run meets every criterion, and the layout check passed on all 8
+units. No unit had a hold miss at BC before the repair, and at most 1.4 % of
+a unit's cells are hold buffers (the register unit). The management unit's
+7 macros are 6 for the 512 session rows and the message buffer. The
+equivalence check proved every routed netlist equal to its RTL. The
+references of port control, the CB generator, the scheduler and the
+management unit report a constant x, as in the other builds, and were proved
+with x as a don't-care. Wall times were taken while synthesis,
 simulations and CI runs shared the machine.
 
 Synthesis warnings

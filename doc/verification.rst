@@ -514,7 +514,12 @@ average of about 18. We kept Verilator's default optimization level for the
 unit tests. At ``-O0`` the largest file compiled in 88 s instead of 141 s,
 but a seed ran 44 s instead of 6 s.
 
-``make ci`` runs its seven steps side by side. On this release's RTL,
+``.ci/run`` on a clean clone with an empty HOME took 1,694 s for this
+release while layout, synthesis and gate-level runs shared the machine at a
+load average of about 15 to 30: test 1,681 s (186 results), coverage 1,688 s,
+formal 828 s, link 776 s, lint 285 s, mutants 77 s and elab 64 s, side by
+side. Its time on an idle machine was not measured. Release 1.3's run took
+1,661 s at a load average of about 20. ``make ci`` runs its seven steps side by side. On this release's RTL,
 ``.ci/run`` on a clean clone with an empty HOME took 1,661 s while the long
 runs, syntheses and layouts of the release shared the machine at a load
 average of about 20. Release 1.2 took 1,651 s with NPROC left at the core

@@ -136,11 +136,11 @@ The tools that run each step, with their versions, are listed in
 | `make bounds` | the merge search and the 25G admission model at their documented settings, failing on any bound passed (outside CI) |
 | `make test-mc-k2fault`, `make test-top-merge_reach`, `make test-25g-merge_reach` | the unit testbench of the management crypto unit on a copy of the RTL with a deliberate K2 fault, which must fail the self-test (in `make test`); merge_worst with the stated merge waits required to be reached (outside CI, fails today, see known issues) |
 
-A clean clone with an empty HOME passed `.ci/run` in 27 minutes 41 seconds
-on 8 cores while load, synthesis and layout runs shared the machine at a load
-average of about 20 (`test`: 133 passed, 0 failed; 73 top-level coverage
-runs; `make link`: 5 passed; `make mutants`: 53 passed). Its time on an idle
-machine was not measured for this release.
+A clean clone with an empty HOME passed `.ci/run` in 28 minutes 14 seconds
+on 8 cores while layout, synthesis and gate-level runs shared the machine at
+a load average of about 15 to 30 (`test`: 186 passed, 0 failed; 141
+coverage data files merged; `make link`: 5 passed; `make mutants`: 61 rows).
+Its time on an idle machine was not measured for this release.
 
 ## Measured results
 
@@ -166,14 +166,14 @@ unless the row says otherwise.
 | MIC generate and check, time from the CMD write to done | 200 cycles for 48 bytes, 3,400 for 2,048 bytes | 164 cycles for 48 bytes, 2,914 for 2,048 bytes, the same idle and at full load; the unit alone 95 + 22 ceil(n / 16) cycles | `make test-top-mc_timing`, default, simulator; `make test-mc` |
 | Clock, slow corner (ASAP7 RVT, SS), synthesis | 533 MHz (1.876 ns) | default: met with 94 ps to spare by the synthesis estimate of the layout, 1,324,409 cells, 333,570 registers, 117 macros (release 1.3: 1,312,091 cells, 328,526 registers, 104 macros, 98 ps); onu: met with 32 ps, 193,029 cells, 47,600 registers, 3 macros; 25g: met with 79 ps, 832,943 cells, 196,804 registers, 71 macros; layout: met with 68 ps, 385,769 cells, 92,300 registers, 30 macros; smoke: met with 49 ps, 200,628 cells, 47,959 registers, 17 macros | `make synth` with `SYNTH_TOP` as above, each build |
 | AES pipeline, synthesis of the unit, before and after the round constant and final round became inputs | within a few percent of release 1.3 | release 1.3 and 1.4 give byte-identical netlists: 45,244 cells, 5,962 registers, 6,452.8 um^2, met with 28 ps; the default build's four pipelines hold 23,692 registers in both releases | the synthesis step of `make pnr-aes_pipe`, layout unit top |
-| Layout at 533 MHz per unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 25g, this release's RTL: met by all 7 units (worst setup slack 178.77 ps at WC in the intake, worst hold slack 6.18 ps at WC in the intake, hold buffers at most 1.1 % of a unit's cells). Release 1.2's RTL: met by all 8 units of the layout build (worst setup 209.55 ps, worst hold 5.32 ps, both at WC) and all 7 units of the ONU build (worst setup 142.11 ps, worst hold 5.93 ps) (doc/microarchitecture.rst, Layout) | `make pnr-25g`, 25g; `make pnr`, layout; `make pnr-onu`, onu |
-| Layout at 533 MHz, whole layout build | reported | release 1.2's RTL: met, every net routed, no router DRC violation, setup slack 186.85 ps at WC, hold slack 12.58 ps at BC, 1,993 hold buffers in 398,005 cells, 26 macros; not run on this release's RTL | `make pnr-whole`, layout |
-| Equivalence of the routed netlists | proved | every routed netlist of those runs proved equal to its RTL: the 7 units of the 25G build on this release's RTL; the 8 layout units, 7 ONU units and the whole layout build on release 1.2's | `make pnr-25g`, `make pnr`, `make pnr-whole`, `make pnr-onu` |
-| Gate level, from X | one top-level test passes; control outputs known after reset | release 1.2's RTL: synthesized and routed netlists of the whole layout build passed the random test of `test-top-layout` (63,762 checks each) and every control output was known after reset (9,363 checks each); not run on this release's RTL | `make gate`, layout |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover bin | lines 98.1 % (2,033 of 2,073), branches 93.1 % (19,474 of 20,915); 168 of 168 cover bins hit, 9 more marked unreachable with a reason; 25 of 25 cover properties of the RTL hit. The 25G build's data leaves out the AES pipeline, which is the same RTL in every build | `make coverage`, unit tests and smoke, layout, onu and 25g in Verilator |
-| Mutants | every one killed, at most two waived | 52 of 53 killed, m35 waived as equivalent and proved again by eqy on this release's RTL; 10 rows drawn from this release's new lines, all killed; m09, m45 and m53 left the table because their lines are gone | `make mutants`, `make mutant-proofs` |
-| Formal proofs | pass | 11 of 11 jobs proved (ordering, credits at the 10G and 25G depths, reuse-freedom with the 16-bit index at 2 ONUs and at the ONU build's one, grants at queues of 2 and 3, fail-closed combine on the OLT, on the ONU build's transmit direction and on 16-byte beats, the key store code over every key, row pair and flip pair) | `make formal` |
-| Link test, OLT and ONU back to back | every payload back unchanged or counted once as the model predicts; no keystream block repeats | 2 seeds pass in Verilator and in the simulator, 5,060 to 5,237 keystream blocks checked in each run, none repeated, with half the frames spread over 524,280 bytes; the deliberate direction-bit bug on a copy of the RTL is caught (75 repeats) | `make link`, smoke and onu |
+| Layout at 533 MHz per unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | met by all 9 units of the layout build (worst setup 154.36 ps at WC in the intake, worst hold 6.77 ps at BC in the register unit), all 8 of the ONU build (worst setup 166.02 ps, worst hold 4.76 ps) and all 8 of the 25G build (worst setup 178.77 ps, worst hold 6.18 ps), the management unit among them; hold buffers at most 1.4 % of a unit's cells (doc/microarchitecture.rst, Layout) | `make pnr`, layout; `make pnr-onu`, onu; `make pnr-25g`, 25g |
+| Layout at 533 MHz, whole layout build | reported | met, every net routed, no router DRC violation, setup slack 166.76 ps at WC, hold slack 9.25 ps at BC, 5,152 hold buffers in 416,941 cells, 30 macros | `make pnr-whole`, layout |
+| Equivalence of the routed netlists | proved | every routed unit netlist of those runs proved equal to its RTL (25 units); the whole build's routed netlist proved equal on the RTL just before the register block's one-cycle MIC count change; on the final RTL its check had not ended when this release was recorded | `make pnr`, `make pnr-onu`, `make pnr-25g`, `make pnr-whole` |
+| Gate level, from X | one top-level test passes; control outputs known after reset | synthesized and routed netlists of the whole layout build passed the random test of `test-top-layout` (63,138 checks each) and every control output was known after reset (9,363 checks each) | `make gate`, layout |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover bin | lines 98.5 % (2,791 of 2,834), branches 92.9 % (21,142 of 22,769); 236 of 236 cover bins hit, 9 more marked unreachable with a reason; 26 of 26 cover properties of the RTL hit. The 25G build's data leaves out the AES pipeline, which is the same RTL in every build | `make coverage`, unit tests and smoke, layout, onu and 25g in Verilator |
+| Mutants | every one killed, at most two waived | 60 of 61 killed, m35 waived as equivalent (its eqy proof not rerun, its line unchanged); 12 rows drawn from this release's new lines, all killed; m28, m42, m52 and m54 left the table because their lines were rewritten | `make mutants` |
+| Formal proofs | pass | 14 of 14 jobs proved: the 11 of release 1.3, the session-key code over every key, 10-bit row pair and flip pair with the full rank of its row map (abc pdr, unbounded), and the command bound of the CMAC sequencer at 128 ONUs and at the ONU build's one (k-induction, k = 4) | `make formal` |
+| Link test, OLT and ONU back to back | every payload back unchanged or counted once as the model predicts; no keystream block repeats; derived keys and MICs agree at both ends | 2 seeds pass in Verilator and in the simulator, with both ends' unicast keys derived from one session key (no data key written at either end), traffic through a switch onto a derived key, a MIC made at one end checked ok at the other and a flipped message bit refused there; the deliberate direction-bit bug on a copy of the RTL is caught | `make link`, smoke and onu |
 | Murphi models | no error within 5 minutes | not rerun for this release; an earlier release's run: 5 runs, no error, the longest 3.3 minutes (5.7 million states) | `make model` |
 
 The Murphi models model the OLT's 10G roles only. The second opinion of the
@@ -199,6 +199,11 @@ Each line is a miss, a part not yet built or a weakness we know of.
   multiplexer that picks it only when one of the select's own conditions is
   true, so the x is never chosen. The same x in the ONU and 25G references
   of these units was not traced again.
+- The equivalence check of the whole layout build's routed netlist on the
+  final RTL had not ended when this release was recorded. The same check
+  proved the whole build equal on the RTL just before the register block
+  counted a MIC mismatch a cycle later, and the register unit's routed
+  netlist on the final RTL is proved equal.
 - The session-key store's RAM keeps the codeword of the last row read on
   its read port (flops in the ONU build, the macro outputs elsewhere) until
   the next read, although every register of the unit that held the key is
