@@ -518,11 +518,10 @@ but a seed ran 44 s instead of 6 s.
 release while layout, synthesis and gate-level runs shared the machine at a
 load average of about 15 to 30: test 1,681 s (186 results), coverage 1,688 s,
 formal 828 s, link 776 s, lint 285 s, mutants 77 s and elab 64 s, side by
-side. Its time on an idle machine was not measured. Release 1.3's run took
-1,661 s at a load average of about 20. ``make ci`` runs its seven steps side by side. On this release's RTL,
-``.ci/run`` on a clean clone with an empty HOME took 1,661 s while the long
-runs, syntheses and layouts of the release shared the machine at a load
-average of about 20. Release 1.2 took 1,651 s with NPROC left at the core
+side. Its time on an idle machine was not measured. ``make ci`` runs its
+seven steps side by side. Release 1.3's run took 1,661 s while its long
+runs, syntheses and layouts shared the machine at a load average of about
+20. Release 1.2 took 1,651 s with NPROC left at the core
 count (8) on an otherwise idle machine, and 1,380 s before the
 ONU build's poisoning test and the link test's simulator runs were added. Release 1.1 took 2,238 s
 while other runs shared the machine, and the release before key store
