@@ -152,13 +152,15 @@ module lve_aes_core
 
     // Entry split
     // The split takes zero outside a start, so the key of a running command reaches no share.
+    // The block and the key are split apart and meet share by share after the input registers,
+    // so that no net carries the first AddRoundKey in clear.
     logic              [  KEY_W-1:0] entry_key;
     logic              [BLOCK_W-1:0] entry_state;
     lve_key_shares_t                 split_key;
     lve_block_shares_t               split_state;
 
     assign entry_key   = start_i ? key_i : '0;
-    assign entry_state = start_i ? block_i ^ key_i : '0;
+    assign entry_state = start_i ? block_i : '0;
 
     always_comb begin
       split_key[0]   = entry_key;
@@ -216,7 +218,16 @@ module lve_aes_core
       end
     end
 
-    assign round_in_state = first_q ? state_q : round_state;
+    // First AddRoundKey
+    lve_block_shares_t first_state;
+
+    always_comb begin
+      for (int share = 0; share < int'(SHARES); share++) begin
+        first_state[share] = state_q[share] ^ key_q[share];
+      end
+    end
+
+    assign round_in_state = first_q ? first_state : round_state;
     assign round_in_key   = first_q ? key_q : round_key;
 
     lve_mask_round #(

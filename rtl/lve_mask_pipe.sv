@@ -57,13 +57,15 @@ module lve_mask_pipe #(
   // ENTRY SPLIT
   // The split takes zero unless the input is valid. The grant registers in front are not reset,
   // so an idle stage would otherwise split a live key every cycle under the known reset masks.
+  // The block and the key are split apart. Their sum is formed only share by share after the
+  // input registers, so that no net carries the first AddRoundKey in clear.
   logic          [  KEY_W-1:0] entry_key;
   logic          [BLOCK_W-1:0] entry_state;
   key_shares_t                 split_key;
   block_shares_t               split_state;
 
   assign entry_key   = in_valid_i ? in_key_i : '0;
-  assign entry_state = in_valid_i ? in_block_i ^ in_key_i : '0;
+  assign entry_state = in_valid_i ? in_block_i : '0;
 
   always_comb begin
     split_key[0]   = entry_key;
@@ -96,6 +98,15 @@ module lve_mask_pipe #(
     round_tag[0]   <= in_tag_i;
   end
 
+  // FIRST ADDROUNDKEY
+  block_shares_t first_state;
+
+  always_comb begin
+    for (int share = 0; share < int'(SHARES); share++) begin
+      first_state[share] = round_state[0][share] ^ round_key[0][share];
+    end
+  end
+
   // ROUNDS
   for (genvar round = 0; round < ROUNDS; round++) begin : g_round
     lve_mask_round #(
@@ -108,7 +119,7 @@ module lve_mask_pipe #(
         .clear_i      (1'b0),
         .refresh_i    (mask_rand_i.refresh),
         .in_valid_i   (round_valid[round]),
-        .in_state_i   (round_state[round]),
+        .in_state_i   (round == 0 ? first_state : round_state[round]),
         .in_key_i     (round_key[round]),
         .in_tag_i     (round_tag[round]),
         .out_valid_o  (round_valid[round+1]),
