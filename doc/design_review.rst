@@ -8,7 +8,7 @@ rows S1 to S4, the review of the key store protection plan rows K1 to
 K9, the review of the ONU build plan rows O1 to O8, and the review of the
 25G build plan rows G1 to G4, the review of the key derivation and
 message integrity plan rows C1 to C9, and the review of the masked S-box
-plan rows M1 to M6. Every row below is fixed in the specification
+plan rows M1 to M6. A code review of the masked units added row M7. Every row below is fixed in the specification
 (doc/interface.rst) and the design, and names the test or run that covers it.
 The covering tests are make targets, or a case inside one.
 
@@ -513,3 +513,20 @@ The covering tests are make targets, or a case inside one.
      - ``test-onu-seed_partial`` and ``test-smoke_masked-seed_partial``
        (a seed with one word not rewritten is refused, and a key load after
        it is still refused)
+   * - M7
+     - The plan split ``block ^ key`` at the masked entry, so the pipeline
+       and the core formed the first AddRoundKey on one net before the split,
+       and that net toggled in clear with every counter block and every CMAC
+       input block. The leakage test cannot see it, because it probes
+       registers and S-box outputs, and a fixed block cannot tell a leak of
+       the block from one of the block XOR the key.
+     - serious
+     - The block and the key are split apart with their own masks and
+       registered, and the key shares are added to the block shares share
+       by share after those registers, at the first round's stage A input in
+       the pipeline and at the core's first step. Latency is unchanged.
+     - ``make cone`` (no register or output of the synthesized masked
+       pipeline and core has both a key input and a block input in its cone)
+       and ``make cone-bug`` (the copy with the old entry, a deliberate test
+       bug, fails it); ``test-aes_mask_pipe``, ``test-mc_onu``,
+       ``make leakage``, ``make leakage-bugs``

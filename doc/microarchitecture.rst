@@ -1668,17 +1668,26 @@ masked rounds of two stages each with constant round constants and final
 flag, and one output register, 22 cycles (``AES_LATENCY``) from input to
 output.
 
-The input stage splits the key and the first round's input
-(``block ^ key``) into four shares with the entry masks of that cycle:
+The input stage splits the key and the counter block apart into four shares
+each, with the entry masks of that cycle:
 
 =======  ===========================================  ==========================
 share    key                                          state
 =======  ===========================================  ==========================
-0        ``key ^ key[0] ^ key[1] ^ key[2]``           the same with ``state[]``
+0        ``key ^ key[0] ^ key[1] ^ key[2]``           ``block`` with ``state[]``
 1 to 3   ``mask_rand_i.key[0]`` to ``key[2]``         ``mask_rand_i.state[0..2]``
 =======  ===========================================  ==========================
 
-The key and state masks are independent. The split takes a zero key and a
+The key and state masks are independent. The first AddRoundKey is done share
+by share after the input registers, at the first round's stage A input
+(``first_state``), where share s of the state is the block's share s XOR the
+key's share s. No net before those registers takes both a key bit and a block
+bit, because the classic first-order target is the first round's input in
+clear, ``block ^ key``, which an XOR of the two inputs ahead of the split
+would drive with every counter block. This costs no register and one XOR
+level in stage A. ``make cone`` checks on the synthesized pipeline and core
+that no register's or output's cone starts at both a key input and a block
+input. The split takes a zero key and a
 zero block unless ``in_valid_i`` is set. We gate it because the grant
 registers in front of the pipeline are not reset: after a reset under
 traffic they still hold a key and a counter block, and the generator restarts
@@ -1713,9 +1722,11 @@ Masked core
 ``lve_aes_core`` takes ``MASKED`` as a parameter. The control (step counter,
 first step, done) is common to both branches, and the data path is a
 generate branch, ``g_datapath``. In the masked branch ``state_q`` and
-``key_q`` hold four shares. A start splits ``block_i ^ key_i`` and ``key_i``
+``key_q`` hold four shares. A start splits ``block_i`` and ``key_i`` apart
 with the entry masks as in the pipeline, and the split takes zero outside a
 start, so the key of a running command reaches no share between blocks. The
+first step adds ``key_q`` to ``state_q`` share by share at the round's input,
+as the pipeline does, so no net takes both ``block_i`` and ``key_i``. The
 round is one ``lve_mask_round`` with the refresh bits of the cycle. At the
 last step ``result_q`` takes the XOR of the round's output share registers
 and nothing else. Those registers hold the shares of every intermediate
