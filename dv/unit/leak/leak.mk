@@ -46,6 +46,7 @@ leak_self_TOP := lve_leak_self_tb
 leak_self_SEEDS := 1
 leak_self_DPI_SRCS := $(LEAK_DIR)/lve_leak.c
 leak_self_DPI_LIBS := -lm
+leak_self_PLUSARGS = +LEAK_OUT=$(abspath $(BUILD))/test/leak_self/self.t
 
 $(LEAK_BUILD)/self.result: $(LEAK_DPI) FORCE
 	@mkdir -p $(@D)
