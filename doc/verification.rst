@@ -598,18 +598,26 @@ the self-test from cycle 22n, clear row t in cycle t), and a bounded run of
 a copy with the bound at 256 fails at step 258. The unit testbench binds the
 same check into the unit.
 
-The mutant table holds 74 one-line faults, each with the test that must
-catch it. Thirteen were drawn for this release: ten from the lines that
+The mutant table holds 78 one-line faults, each with the test that must
+catch it. Thirteen were drawn for release 1.5: ten from the lines that
 masking and seeding added (the cubic layer, the masked round, the generator,
 the SEED registers and the not seeded result), two for the AES pipeline and
 one more for ``top_onu_errors``, which had lost their rows in release 1.4.
-The last run killed 72 rows and waived two equivalent mutants: m35, which
+The last run killed 76 rows and waived two equivalent mutants: m35, which
 ``make mutant-proofs`` proves with eqy outside CI (not rerun for this
 release, its line unchanged), and m88, which sets bit 0 of both ``xtime``
 results that every MixColumns byte XORs, so they cancel (its eqy proof in
-``dv/mutants/m88.eqy``). No row comes from the masked branch of the core or
-from the masked pipeline. The m35 proof is sequential, because the two
+``dv/mutants/m88.eqy``). The m35 proof is sequential, because the two
 designs agree only in states reachable from reset.
+
+Four rows cover the masked datapaths, which had none. m91 comes from the
+masked pipeline and names ``aes_mask_pipe``, and m92 to m94 come from the
+masked branch of the iterative core and name ``mc_onu``, the unit bench of
+the masked ONU build. Both sources have few candidate lines, and
+``lve_mc_unit.sv`` has none, because no operator of the table applies to its
+port multiplexers. All four rows were killed at their first run. m93 keeps
+the input registers loaded after the round has taken them. It changes no
+value at any port, so only the core's assertion ``input_once_a`` catches it.
 
 Masked builds
 -------------
@@ -619,9 +627,20 @@ build and of the masked smoke build checks the masked datapath against the
 model as it checks an unmasked one. What the ports cannot show (that the
 shares are there, that no share function sees its own share, and that no
 register leaks at first order) is checked by the unit tests below, by the
-cone check of the synthesized round (``make cone``, described under
+cone check of the synthesized units (``make cone``, described under
 "Synthesis of the masked units" in ``doc/microarchitecture.rst``) and by the
 leakage test.
+
+The cone check also covers the entry of the masked pipeline and of the masked
+management core, where the block and the key must be split apart. In the
+netlists of both units, no register data pin, asynchronous pin or output port
+may have both a key input bit and a block input bit among the start points of
+its fan-in cone. Every net reaches one of these endpoints, so no net then
+carries the first AddRoundKey in clear. The check fails unless all 128 key
+bits and all 128 block bits start some cone, so that a query that traced
+nothing cannot pass. ``make cone-bug`` runs it on a copy of the RTL with a
+deliberate test bug that adds the key to the block before the split, and
+must find the violation in both units.
 
 Unit tests of the masked units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
