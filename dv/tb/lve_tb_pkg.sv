@@ -602,6 +602,7 @@ package lve_tb_pkg;
     localparam int BURST_KINDS = 8;
 
     int                   burst_fault_percent;  // nonzero sends US frames from burst_frame
+    int                   none_open_frames;     // next confirmed frames that open with no burst
     int                   burst_kinds[BURST_KINDS];
     int                   cut_then_other;  // truncated bursts followed by another ONU's clean fragment
     int                   reopened;        // clean bursts from the end of a good window in a bad one
@@ -1200,13 +1201,18 @@ package lve_tb_pkg;
       int frame_length = env.frame_length[1];
       int cut_owner = -1;
       bit after_overlap = 1'b0;
+      bit none_open = $urandom_range(99) < burst_fault_percent / 3;
       frame_confirmed = count != env.frame_base[port];
       window_open = 1'b0;
       good_end = 0;
       frame_cursor = 0;
 
       // NO BURST OPEN
-      if ($urandom_range(99) < burst_fault_percent / 3) begin
+      if (frame_confirmed && none_open_frames > 0) begin
+        none_open = 1'b1;
+        none_open_frames--;
+      end
+      if (none_open) begin
         int cls;
         int port_id = env.pick_pid(port, env.pick_onu(port), clear_percent, 0);
         burst_fragment(port_id, 0, pick_length(max_window), count, cls);

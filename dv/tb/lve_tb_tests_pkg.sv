@@ -1778,6 +1778,19 @@ package lve_tb_tests_pkg;
                               flagged, dropped, broadcast, unknown, cut_then_other, reopened));
     endtask
 
+    // A fragment before the first burst mark is rare at this fault rate, so one confirmed
+    // frame of every port opens with one under each policy.
+    function void open_with_no_burst();
+      for (int port = 0; port < env.ports; port++) env.framers[2*port+1].none_open_frames = 1;
+    endfunction
+
+    function void check_opened(string half);
+      int left = 0;
+      for (int port = 0; port < env.ports; port++) left += env.framers[2*port+1].none_open_frames;
+      lve_log::check(left == 0, $sformatf("US frames opened with no burst in the %s half", half),
+                     "none left", $sformatf("%0d left", left));
+    endfunction
+
     virtual task body();
       int burst_bit = 1 << int'(ERR_BURST);
       bit drop_first = $urandom_range(1);
@@ -1788,13 +1801,17 @@ package lve_tb_tests_pkg;
       set_foreign(10);
       set_burst_gaps(150);
       set_sinks(SINK_RANDOM, 85);
+      open_with_no_burst();
       env.start_traffic();
       wait_cycles(cycles / 2);
       pause();
+      check_opened("first");
       set_policy(env.policy ^ burst_bit);
+      open_with_no_burst();
       resume();
       wait_cycles(cycles / 2);
       finish();
+      check_opened("second");
       check_intent();
     endtask
   endclass
