@@ -23,9 +23,16 @@ set shares 4
 # first output register of lve_mask_pipe, which must read round 9's state_b_q
 # alone.
 #
+# The entry rule holds for the masked pipeline and core, whose key and block
+# inputs are split into shares apart. No endpoint may have both a key input bit
+# and a block input bit among the starts of its cone, and every key and every
+# block bit must start some cone.
+#
 # name kind target_pattern target_width expected {source_pattern width ..}
+# entry: key_pattern key_width block_pattern block_width
 set sbox_layer {u_round\.g_sbox\[\d+\]\.u_sbox\.layer_q\[(\d+)\]}
 set rules {}
+set entry {}
 switch -- $suite {
   sbox {
     lappend rules [list layer1 apart {^u_sbox\.layer_q\[(\d+)\]} 8 32 \
@@ -45,6 +52,10 @@ switch -- $suite {
     set prefix {u_mask_pipe\.g_round\[9\]\.u_round}
     lappend rules [list recombine only {^u_mask_pipe\.output_block\[1\]\[(\d+)\]} 128 128 \
       [list "^$prefix\\.state_b_q\\\[(\\d+)\\\]" 128]]
+    set entry [list {^in_key_i\[(\d+)\]$} 128 {^in_block_i\[(\d+)\]$} 128]
+  }
+  core {
+    set entry [list {^key_i\[(\d+)\]$} 128 {^block_i\[(\d+)\]$} 128]
   }
   default {
     error "unknown suite $suite"
@@ -151,6 +162,61 @@ foreach rule $rules {
   puts $report "rule $name kind $kind registers [llength $targets] expected $expected\
     violations $violations"
   if {$violations || [llength $targets] != $expected} {
+    set failed 1
+  }
+}
+
+# FIRST ADDROUNDKEY
+# Every net of the netlist reaches a register or an output port, so the starts
+# of all data, asynchronous and output endpoints together cover every net.
+if {[llength $entry]} {
+  lassign $entry key_pattern key_width block_pattern block_width
+  set endpoints [concat [all_registers -data_pins] [all_registers -async_pins] [all_outputs]]
+  set key_ends 0
+  set block_ends 0
+  set mixed 0
+  array set key_bits {}
+  array set block_bits {}
+
+  foreach endpoint $endpoints {
+    set key_count 0
+    set block_count 0
+    foreach start [get_fanin -to $endpoint -startpoints_only] {
+      set start_name [get_full_name $start]
+      if {[string first / $start_name] >= 0} {
+        continue
+      }
+      if {[regexp -- $key_pattern $start_name -> bit]} {
+        set key_bits($bit) 1
+        incr key_count
+      } elseif {[regexp -- $block_pattern $start_name -> bit]} {
+        set block_bits($bit) 1
+        incr block_count
+      }
+    }
+    if {$key_count} {
+      incr key_ends
+    }
+    if {$block_count} {
+      incr block_ends
+    }
+    if {$key_count && $block_count} {
+      incr mixed
+      set endpoint_name [get_full_name $endpoint]
+      if {[string first / $endpoint_name] < 0} {
+        set endpoint_name "port:$endpoint_name"
+      } else {
+        regsub {\$[^/]*/} $endpoint_name / endpoint_name
+      }
+      puts $report "mixed entry $endpoint_name key $key_count block $block_count"
+    }
+  }
+
+  puts $report "inputs entry endpoints [llength $endpoints] key_ends $key_ends block_ends $block_ends\
+    key_bits [array size key_bits] of $key_width block_bits [array size block_bits] of $block_width\
+    violations $mixed"
+  if {$mixed || !$key_ends || !$block_ends || [array size key_bits] != $key_width
+      || [array size block_bits] != $block_width} {
     set failed 1
   }
 }

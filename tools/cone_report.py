@@ -6,7 +6,12 @@ RULES = {
     "sbox": ["layer1", "layer2"],
     "round": ["layer1", "layer2_state", "layer2_key"],
     "pipe": ["recombine"],
+    "core": [],
 }
+
+# Suites that also hold the entry rule, with the key and block bits that
+# every run must see.
+ENTRY = {"pipe": (128, 128), "core": (128, 128)}
 
 SUITE = re.compile(r"suite (\w+) top (\S+) netlist (\S+)$")
 CHECK = re.compile(
@@ -15,13 +20,19 @@ CHECK = re.compile(
 FORBIDDEN = re.compile(r"forbidden (\w+) (\S+) (\S+)$")
 NODATA = re.compile(r"nodata (\w+) (\S+)$")
 RULE = re.compile(r"rule (\w+) kind (apart|only) registers (\d+) expected (\d+) violations (\d+)$")
+MIXED = re.compile(r"mixed entry (\S+) key (\d+) block (\d+)$")
+INPUTS = re.compile(
+    r"inputs entry endpoints (\d+) key_ends (\d+) block_ends (\d+)"
+    r" key_bits (\d+) of (\d+) block_bits (\d+) of (\d+) violations (\d+)$"
+)
 END = re.compile(r"end (pass|fail)$")
 
 
 # Exit 0 if every rule of the suite held, 1 if the report is complete and
 # shows a violation, and 2 if it cannot be judged (no report, an unparsed line,
-# a rule missing or empty, a cone without starts, or a run that ended in an
-# error). make cone-bug passes on 1 alone.
+# a rule missing or empty, a cone without starts, an entry rule that saw no
+# key or no block bit, or a run that ended in an error). make cone-bug passes
+# on 1 alone.
 def unusable(message):
     print(f"cone: {message}")
     sys.exit(2)
@@ -55,6 +66,8 @@ def main():
     rules = {}
     violations = []
     sightings = 0
+    mixed = []
+    entry = None
     ending = None
     for number, line in enumerate(lines[1:], start=2):
         if ending is not None:
@@ -76,6 +89,12 @@ def main():
         elif match := RULE.match(line):
             name, _, registers, expected, count = match.groups()
             rules[name] = (int(registers), int(expected), int(count))
+        elif match := MIXED.match(line):
+            mixed.append(f"{match.group(1)} sees {match.group(2)} key and {match.group(3)} block bits")
+        elif match := INPUTS.match(line):
+            if entry is not None:
+                unusable(f"{suite}: a second entry summary at line {number}")
+            entry = tuple(int(value) for value in match.groups())
         elif match := END.match(line):
             ending = match.group(1)
         else:
@@ -91,13 +110,39 @@ def main():
             unusable(f"{suite}: rule {name} found {registers} registers of {expected}")
         print(f"cone: {suite} {name}: {registers} registers, {count} violations")
 
-    failed = bool(violations) or any(rules[name][2] for name in RULES[suite])
+    entry_failed = False
+    if suite in ENTRY:
+        if entry is None:
+            unusable(f"{suite}: the entry rule is missing")
+        endpoints, key_ends, block_ends, key_bits, key_width, block_bits, block_width, count = entry
+        if (key_width, block_width) != ENTRY[suite]:
+            unusable(f"{suite}: the entry rule expects {key_width} key and {block_width} block bits")
+        if not endpoints or not key_ends or not block_ends:
+            unusable(f"{suite}: the entry rule found {key_ends} key and {block_ends} block"
+                     f" cones of {endpoints} endpoints")
+        if key_bits != key_width or block_bits != block_width:
+            unusable(f"{suite}: the entry rule saw {key_bits} of {key_width} key and"
+                     f" {block_bits} of {block_width} block bits")
+        if count != len(mixed):
+            unusable(f"{suite}: the entry rule counts {count} violations and lists {len(mixed)}")
+        print(f"cone: {suite} entry: {endpoints} endpoints, {key_ends} see key bits"
+              f" ({key_bits} of {key_width}), {block_ends} see block bits"
+              f" ({block_bits} of {block_width}), {count} see both")
+        entry_failed = count > 0
+    elif entry is not None or mixed:
+        unusable(f"{suite}: the report holds an entry rule that the suite lacks")
+
+    failed = bool(violations) or entry_failed or any(rules[name][2] for name in RULES[suite])
     if failed != (ending == "fail") or failed != (exit_code != "0"):
         unusable(f"{suite}: the report ends {ending} and the run exited {exit_code}")
     if failed:
         for violation in violations[:10]:
             print(f"cone: {suite} violation: {violation}")
-        print(f"cone: {suite} fails, {len(violations)} registers in violation, {sightings} forbidden starts")
+        for violation in mixed[:10]:
+            print(f"cone: {suite} entry violation: {violation}")
+        entry_note = f", {len(mixed)} endpoints with key and block bits" if suite in ENTRY else ""
+        print(f"cone: {suite} fails, {len(violations)} registers in violation,"
+              f" {sightings} forbidden starts{entry_note}")
         sys.exit(1)
     print(f"cone: {suite} passes")
 
