@@ -25,21 +25,7 @@ module lve_aes_round #(
   localparam int unsigned WORD_BYTES = WORD_W / BYTE_W;
   localparam int unsigned KEY_WORDS = KEY_W / WORD_W;
 
-  typedef logic [BYTE_W-1:0] byte_t;
   typedef logic [WORD_W-1:0] word_t;
-
-  // Byte 0 in FIPS-197 order is the most significant byte, and so is word 0.
-  function automatic byte_t block_byte(logic [BLOCK_W-1:0] block, int unsigned index);
-    return block[BLOCK_W-BYTE_W*(index+1)+:BYTE_W];
-  endfunction
-
-  function automatic word_t key_word(logic [KEY_W-1:0] key, int unsigned index);
-    return key[KEY_W-WORD_W*(index+1)+:WORD_W];
-  endfunction
-
-  function automatic byte_t xtime(byte_t value);
-    return {value[BYTE_W-2:0], 1'b0} ^ (value[BYTE_W-1] ? 8'h1b : 8'h00);
-  endfunction
 
   // STAGE A: SUBBYTES AND SUBWORD
   logic  [BLOCK_W-1:0] sub_state;
@@ -54,8 +40,8 @@ module lve_aes_round #(
     );
   end
 
-  assign last_word = key_word(in_key_i, KEY_WORDS - 1);
-  assign rot_word  = {last_word[WORD_W-BYTE_W-1:0], last_word[WORD_W-1-:BYTE_W]};
+  assign last_word = lve_pkg::aes_key_word(in_key_i, KEY_WORDS - 1);
+  assign rot_word  = lve_pkg::aes_rot_word(last_word);
 
   for (genvar index = 0; index < WORD_BYTES; index++) begin : g_key_sbox
     lve_aes_sbox u_sbox (
@@ -93,45 +79,16 @@ module lve_aes_round #(
   end
 
   // STAGE B: KEY STEP
-  // Word i of the new key is the XOR of words 0 to i of the old key and word_a_q. It is written
-  // flat rather than chained on word i-1, which keeps the key path as shallow as MixColumns.
   logic [KEY_W-1:0] round_key;
 
-  always_comb begin
-    word_t prefix;
-    for (int index = 0; index < KEY_WORDS; index++) begin
-      prefix = word_a_q;
-      for (int older = 0; older <= index; older++) begin
-        prefix ^= key_word(key_a_q, older);
-      end
-      round_key[KEY_W-WORD_W*(index+1)+:WORD_W] = prefix;
-    end
-  end
+  assign round_key = lve_pkg::aes_next_key(key_a_q, word_a_q);
 
   // STAGE B: SHIFTROWS AND MIXCOLUMNS
   logic [BLOCK_W-1:0] shifted;
   logic [BLOCK_W-1:0] mixed;
 
-  // Row r of column c takes row r of column c + r.
-  always_comb begin
-    for (int column = 0; column < 4; column++) begin
-      for (int row = 0; row < 4; row++) begin
-        shifted[BLOCK_W-BYTE_W*(4*column+row+1)+:BYTE_W] =
-            block_byte(state_a_q, 4 * ((column + row) % 4) + row);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int column = 0; column < 4; column++) begin
-      for (int row = 0; row < 4; row++) begin
-        mixed[BLOCK_W-BYTE_W*(4*column+row+1)+:BYTE_W] = xtime(block_byte(shifted, 4 * column + row)
-            ) ^ xtime(block_byte(shifted, 4 * column + (row + 1) % 4)) ^ block_byte(
-            shifted, 4 * column + (row + 1) % 4) ^ block_byte(shifted, 4 * column + (row + 2) % 4) ^
-            block_byte(shifted, 4 * column + (row + 3) % 4);
-      end
-    end
-  end
+  assign shifted = lve_pkg::aes_shift_rows(state_a_q);
+  assign mixed   = lve_pkg::aes_mix_columns(shifted);
 
   logic               valid_b_q;
   logic [BLOCK_W-1:0] state_b_q;

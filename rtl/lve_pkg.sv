@@ -126,6 +126,10 @@ package lve_pkg;
   localparam int unsigned MAX_FRAME_LEN = 524280;
   localparam int unsigned MAX_FRAG_LEN = 16383;
 
+  // RAM WRAPPERS
+  // Arrays up to this size are kept as flops, larger ones map to macros.
+  localparam int unsigned RAM_FLOP_MAX_BITS = 4096;
+
   // LATENCY BUDGET
   localparam int unsigned AES_LATENCY = 22;  // pipeline input to output, in cycles
   localparam int unsigned INTAKE_BEAT_DELAY = 2;  // input handshake to combine write port
@@ -719,6 +723,80 @@ package lve_pkg;
 
   function automatic lve_pd_t pd_of(int unsigned port, lve_dir_e dir);
     pd_of = lve_pd_t'(2 * port + int'(dir));
+  endfunction
+
+  // AES ROUND FUNCTIONS
+  // Byte 0 in FIPS-197 order is the most significant byte, and so is word 0.
+  function automatic logic [7:0] aes_block_byte(logic [BLOCK_W-1:0] block, int unsigned index);
+    return block[BLOCK_W-8*(index+1)+:8];
+  endfunction
+
+  function automatic logic [31:0] aes_key_word(logic [KEY_W-1:0] key, int unsigned index);
+    return key[KEY_W-32*(index+1)+:32];
+  endfunction
+
+  function automatic logic [31:0] aes_rot_word(logic [31:0] word);
+    return {word[23:0], word[31:24]};
+  endfunction
+
+  function automatic logic [7:0] aes_xtime(logic [7:0] value);
+    return {value[6:0], 1'b0} ^ (value[7] ? 8'h1b : 8'h00);
+  endfunction
+
+  // Row r of column c takes row r of column c + r.
+  function automatic logic [BLOCK_W-1:0] aes_shift_rows(logic [BLOCK_W-1:0] block);
+    for (int unsigned column = 0; column < 4; column++) begin
+      for (int unsigned row = 0; row < 4; row++) begin
+        aes_shift_rows[BLOCK_W-8*(4*column+row+1)+:8] =
+            aes_block_byte(block, 4 * ((column + row) % 4) + row);
+      end
+    end
+  endfunction
+
+  // MixColumns in two forms of the same map, 2a + 3b + c + d for each byte. Each
+  // round keeps the form that synthesis gives the better timing in it: the
+  // unmasked round doubles every byte, the masked round doubles a + b.
+  function automatic logic [BLOCK_W-1:0] aes_mix_columns(logic [BLOCK_W-1:0] block);
+    logic [3:0][7:0] column_bytes;
+    for (int unsigned column = 0; column < 4; column++) begin
+      for (int unsigned row = 0; row < 4; row++) begin
+        column_bytes[row] = aes_block_byte(block, 4 * column + row);
+      end
+      for (int unsigned row = 0; row < 4; row++) begin
+        aes_mix_columns[BLOCK_W-8*(4*column+row+1)+:8] =
+            aes_xtime(column_bytes[row]) ^ aes_xtime(column_bytes[(row+1)%4]) ^
+            column_bytes[(row+1)%4] ^ column_bytes[(row+2)%4] ^ column_bytes[(row+3)%4];
+      end
+    end
+  endfunction
+
+  function automatic logic [BLOCK_W-1:0] aes_mix_columns_paired(logic [BLOCK_W-1:0] block);
+    logic [3:0][7:0] column_bytes;
+    for (int unsigned column = 0; column < 4; column++) begin
+      for (int unsigned row = 0; row < 4; row++) begin
+        column_bytes[row] = aes_block_byte(block, 4 * column + row);
+      end
+      for (int unsigned row = 0; row < 4; row++) begin
+        aes_mix_columns_paired[BLOCK_W-8*(4*column+row+1)+:8] =
+            aes_xtime(column_bytes[row] ^ column_bytes[(row+1)%4]) ^ column_bytes[(row+1)%4] ^
+            column_bytes[(row+2)%4] ^ column_bytes[(row+3)%4];
+      end
+    end
+  endfunction
+
+  // Word i of the new key is the XOR of words 0 to i of the old key and the
+  // substituted word. It is written flat rather than chained on word i - 1,
+  // which keeps the key path as shallow as MixColumns.
+  function automatic logic [KEY_W-1:0] aes_next_key(logic [KEY_W-1:0] key,
+                                                    logic [31:0] substituted);
+    logic [31:0] prefix;
+    for (int unsigned index = 0; index < KEY_W / 32; index++) begin
+      prefix = substituted;
+      for (int unsigned older = 0; older <= index; older++) begin
+        prefix ^= aes_key_word(key, older);
+      end
+      aes_next_key[KEY_W-32*(index+1)+:32] = prefix;
+    end
   endfunction
 
 endpackage
