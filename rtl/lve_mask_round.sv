@@ -32,63 +32,12 @@ module lve_mask_round #(
   typedef logic [BYTE_W-1:0] byte_t;
   typedef logic [WORD_W-1:0] word_t;
   typedef logic [BLOCK_W-1:0] block_t;
-  typedef logic [KEY_W-1:0] key_t;
   typedef logic [SHARES-1:0][BYTE_W-1:0] byte_shares_t;
   typedef logic [SHARES-1:0][WORD_W-1:0] word_shares_t;
 
   if (SBOXES != BLOCK_BYTES + WORD_BYTES) begin : g_bad_sboxes
     $error("lve_mask_round: ROUND_SBOXES must be 20");
   end
-
-  // Byte 0 in FIPS-197 order is the most significant byte, and so is word 0.
-  function automatic byte_t block_byte(block_t block, int unsigned index);
-    return block[BLOCK_W-BYTE_W*(index+1)+:BYTE_W];
-  endfunction
-
-  function automatic word_t key_word(key_t key, int unsigned index);
-    return key[KEY_W-WORD_W*(index+1)+:WORD_W];
-  endfunction
-
-  function automatic byte_t xtime(byte_t value);
-    return {value[BYTE_W-2:0], 1'b0} ^ (value[BYTE_W-1] ? 8'h1b : 8'h00);
-  endfunction
-
-  // Row r of column c takes row r of column c + r.
-  function automatic block_t shift_rows(block_t block);
-    for (int unsigned column = 0; column < 4; column++) begin
-      for (int unsigned row = 0; row < 4; row++) begin
-        shift_rows[BLOCK_W-BYTE_W*(4*column+row+1)+:BYTE_W] =
-            block_byte(block, 4 * ((column + row) % 4) + row);
-      end
-    end
-  endfunction
-
-  function automatic block_t mix_columns(block_t block);
-    byte_t column_bytes[4];
-    for (int unsigned column = 0; column < 4; column++) begin
-      for (int unsigned row = 0; row < 4; row++) begin
-        column_bytes[row] = block_byte(block, 4 * column + row);
-      end
-      for (int unsigned row = 0; row < 4; row++) begin
-        mix_columns[BLOCK_W-BYTE_W*(4*column+row+1)+:BYTE_W] =
-            xtime(column_bytes[row] ^ column_bytes[(row+1)%4]) ^ column_bytes[(row+1)%4] ^
-            column_bytes[(row+2)%4] ^ column_bytes[(row+3)%4];
-      end
-    end
-  endfunction
-
-  // Word i of the new key is the XOR of words 0 to i of the old key and the
-  // substituted word, written flat to keep the key path shallow.
-  function automatic key_t next_key(key_t key, word_t substituted);
-    word_t prefix;
-    for (int unsigned index = 0; index < KEY_WORDS; index++) begin
-      prefix = substituted;
-      for (int unsigned older = 0; older <= index; older++) begin
-        prefix ^= key_word(key, older);
-      end
-      next_key[KEY_W-WORD_W*(index+1)+:WORD_W] = prefix;
-    end
-  endfunction
 
   // STAGE A: S-BOX INPUTS
   // S-box j takes state byte j, S-box 16 + k takes byte k of RotWord(w3),
@@ -103,8 +52,8 @@ module lve_mask_round #(
       for (int unsigned index = 0; index < BLOCK_BYTES; index++) begin
         sbox_in[index][share] = in_state_i[share][BYTE_W*index+:BYTE_W];
       end
-      last_word = key_word(in_key_i[share], KEY_WORDS - 1);
-      rot_word  = {last_word[WORD_W-BYTE_W-1:0], last_word[WORD_W-1-:BYTE_W]};
+      last_word = lve_pkg::aes_key_word(in_key_i[share], KEY_WORDS - 1);
+      rot_word  = lve_pkg::aes_rot_word(last_word);
       for (int unsigned index = 0; index < WORD_BYTES; index++) begin
         sbox_in[BLOCK_BYTES+index][share] = rot_word[BYTE_W*index+:BYTE_W];
       end
@@ -140,8 +89,15 @@ module lve_mask_round #(
 
   // A cleared S-box register gives shares of S(0), not zero. Stage B
   // therefore loads zero after a clear, as the unmasked round does.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cleared_a_q <= 1'b0;
+    end else begin
+      cleared_a_q <= clear_i;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    cleared_a_q <= clear_i;
     if (clear_i) begin
       key_a_q         <= '0;
       round_const_a_q <= '0;
@@ -175,10 +131,12 @@ module lve_mask_round #(
 
   always_comb begin
     block_t shifted;
+    block_t mixed;
     for (int unsigned share = 0; share < SHARES; share++) begin
-      round_key[share] = next_key(key_a_q[share], sub_word[share]);
-      shifted = shift_rows(sub_state[share]);
-      next_state[share] = (final_i ? shifted : mix_columns(shifted)) ^ round_key[share];
+      round_key[share] = lve_pkg::aes_next_key(key_a_q[share], sub_word[share]);
+      shifted = lve_pkg::aes_shift_rows(sub_state[share]);
+      mixed = lve_pkg::aes_mix_columns_paired(shifted);
+      next_state[share] = (final_i ? shifted : mixed) ^ round_key[share];
     end
   end
 

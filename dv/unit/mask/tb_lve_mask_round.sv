@@ -199,6 +199,11 @@ module tb_lve_mask_round;
     in_valid = 1'b0;
     @(posedge rst_n);
 
+    // A clear taken in reset does not reach stage B, so clear is held for the first edge
+    // after reset, as the core holds it.
+    @(posedge clk);
+    previous_clear = 1'b1;
+
     run("random masks", RANDOM_CYCLES, 1'b0);
     run("zero masks", ZERO_CYCLES, 1'b1);
 
