@@ -51,12 +51,8 @@ module lve_fifo #(
       if (pop) begin
         read_ptr_q <= (read_ptr_q == LAST) ? '0 : read_ptr_q + 1'b1;
       end
-      // The two branches exclude each other, so synthesis leaves the default of this select as x.
-      // The equivalence check takes that x as a don't-care.
-      if (push && !pop) begin
-        count_q <= count_q + 1'b1;
-      end else if (pop && !push) begin
-        count_q <= count_q - 1'b1;
+      if (push != pop) begin
+        count_q <= push ? count_q + 1'b1 : count_q - 1'b1;
       end
     end
   end

@@ -77,12 +77,8 @@ module lve_ks_sched #(
         if (picked[pd]) begin
           head_ptr_q[pd] <= (head_ptr_q[pd] == LAST_ENTRY) ? '0 : head_ptr_q[pd] + 1'b1;
         end
-        // The two branches exclude each other, so synthesis leaves the default of this select as x.
-        // The equivalence check takes that x as a don't-care.
-        if (push[pd] && !picked[pd]) begin
-          pending_q[pd] <= pending_q[pd] + 1'b1;
-        end else if (picked[pd] && !push[pd]) begin
-          pending_q[pd] <= pending_q[pd] - 1'b1;
+        if (push[pd] != picked[pd]) begin
+          pending_q[pd] <= push[pd] ? pending_q[pd] + 1'b1 : pending_q[pd] - 1'b1;
         end
       end
     end
