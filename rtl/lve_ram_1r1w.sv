@@ -17,7 +17,6 @@ module lve_ram_1r1w #(
   // A read and a write of the same address in one cycle return the old word
   // in every build. rd_data_o holds the last word read until the next read.
 
-  localparam int unsigned FLOP_MAX_BITS = 4096;
   localparam int unsigned MACRO_WIDTH = 64;
   localparam int unsigned MACRO_DEPTH = (DEPTH <= 64) ? 64 : 128;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
@@ -26,7 +25,7 @@ module lve_ram_1r1w #(
   localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
   localparam int unsigned PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
 
-  if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
+  if (DEPTH * WIDTH <= lve_pkg::RAM_FLOP_MAX_BITS) begin : g_flops
 
     // FLOP ARRAY
     logic [WIDTH-1:0] mem_q[DEPTH];

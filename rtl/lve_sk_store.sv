@@ -89,6 +89,7 @@ module lve_sk_store
   logic                                   lookup_valid;
   logic                                   lookup_poisoned;
   logic                                   zero_last;
+  logic                                   zero_step;  // a zeroize moves to its next row
 
   lve_ecc_state_e                         decoded_state_q;
   logic            [                 1:0] halves_q;
@@ -107,6 +108,7 @@ module lve_sk_store
   assign lookup_valid = valid_rows[row_q];
   assign lookup_poisoned = poisoned_rows[row_q];
   assign zero_last = onu_q == LAST_ONU;
+  assign zero_step = state_q == ACCESS && op_q == SK_OP_ZEROIZE && !zero_last;
 
   assign writeback = state_q == DECIDE && decoded_state_q == ECC_CORRECTED;
   assign poison = state_q == DECIDE && decoded_state_q == ECC_UNCORRECTABLE;
@@ -172,18 +174,21 @@ module lve_sk_store
     end else begin
       state_q  <= state_d;
       status_q <= status_d;
+      // Each register takes one enable and a complete select. An else-if chain
+      // of exclusive branches leaves an x default in the equivalence reference.
       if (accept) begin
-        scrub_q  <= 1'b0;
         op_q     <= req_op_i;
-        onu_q    <= '0;
-        row_q    <= row_of(req_port_i, (req_op_i == SK_OP_ZEROIZE) ? '0 : req_onu_i);
         inject_q <= (req_op_i == SK_OP_WRITE) ? req_inject_i : '0;
-      end else if (visit_read) begin
-        scrub_q <= 1'b1;
-        row_q   <= scrub_row_q;
-      end else if (state_q == ACCESS && op_q == SK_OP_ZEROIZE && !zero_last) begin
-        onu_q <= onu_q + 1'b1;
-        row_q <= row_q + 1'b1;
+      end
+      if (accept || visit_read) begin
+        scrub_q <= !accept;
+      end
+      if (accept || zero_step) begin
+        onu_q <= accept ? '0 : onu_q + 1'b1;
+      end
+      if (accept || visit_read || zero_step) begin
+        row_q <= accept ? row_of(req_port_i, (req_op_i == SK_OP_ZEROIZE) ? '0 : req_onu_i) :
+            visit_read ? scrub_row_q : row_q + 1'b1;
       end
     end
   end
@@ -192,30 +197,34 @@ module lve_sk_store
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       key_q <= '0;
-    end else if (accept && req_op_i == SK_OP_WRITE) begin
-      key_q <= req_key_i;
-    end else if (state_q != IDLE) begin
-      key_q <= '0;
+    end else if (state_q != IDLE || (accept && req_op_i == SK_OP_WRITE)) begin
+      key_q <= (state_q == IDLE) ? req_key_i : '0;
     end
   end
 
   // ROW STATE
   // A poisoned row is not valid, so every row is empty, valid or poisoned.
+  logic [ROWS-1:0] zeroize_rows;
+  logic [ROWS-1:0] write_rows;
+  logic [ROWS-1:0] poison_rows;
+
+  always_comb begin
+    for (int unsigned row = 0; row < ROWS; row++) begin
+      zeroize_rows[row] = accept && req_op_i == SK_OP_ZEROIZE && row / CFG.onus == 32'(req_port_i);
+      write_rows[row]   = state_q == ACCESS && op_q == SK_OP_WRITE && row_q == addr_t'(row);
+      poison_rows[row]  = poison && row_q == addr_t'(row);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q    <= '0;
       poisoned_q <= '0;
     end else begin
       for (int unsigned row = 0; row < ROWS; row++) begin
-        if (accept && req_op_i == SK_OP_ZEROIZE && row / CFG.onus == 32'(req_port_i)) begin
-          valid_q[row]    <= 1'b0;
-          poisoned_q[row] <= 1'b0;
-        end else if (state_q == ACCESS && op_q == SK_OP_WRITE && row_q == addr_t'(row)) begin
-          valid_q[row]    <= 1'b1;
-          poisoned_q[row] <= 1'b0;
-        end else if (poison && row_q == addr_t'(row)) begin
-          valid_q[row]    <= 1'b0;
-          poisoned_q[row] <= 1'b1;
+        if (zeroize_rows[row] || write_rows[row] || poison_rows[row]) begin
+          valid_q[row]    <= !zeroize_rows[row] && write_rows[row];
+          poisoned_q[row] <= !zeroize_rows[row] && !write_rows[row];
         end
       end
     end
@@ -308,12 +317,14 @@ module lve_sk_store
     end
   end
 
-  // A flop array drops the row read once it is decoded, so no key stays on its read port.
-  // Macros keep their output until the next read.
+  // No key stays on the read port once the row is decoded. A flop array drops
+  // the row by itself, and macros read their zero row in DECODE, a cycle in
+  // which the store never uses the RAM.
   lve_ram_1rw #(
       .DEPTH     (ROWS),
       .WIDTH     (ECC_CODE_W),
-      .CLEAR_READ(1'b1)
+      .CLEAR_READ(1'b1),
+      .ZERO_ROW  (1'b1)
   ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -499,11 +510,29 @@ module lve_sk_store
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == IDLE |-> key_q == '0 && code_q == '0);
 
   // Every read is decoded in the cycle after it, in DECODE.
-  localparam bit RAM_FLOPS = ROWS * ECC_CODE_W <= 4096;  // as lve_ram_1rw builds it
+  localparam bit RAM_FLOPS = ROWS * ECC_CODE_W <= RAM_FLOP_MAX_BITS;  // as lve_ram_1rw builds it
+
+  decode_ram_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == DECODE |-> !ram_req);
 
   if (RAM_FLOPS) begin : g_flop_read_checks
     read_port_cleared_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != DECODE |-> ram_rdata == '0);
+  end else begin : g_macro_read_checks
+    // The macro outputs are unknown until the first clearing read.
+    logic read_seen_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_seen_q <= 1'b0;
+      end else if (ram_req && !ram_we) begin
+        read_seen_q <= 1'b1;
+      end
+    end
+
+    read_port_cleared_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_seen_q && state_q != DECODE |-> ram_rdata == '0);
   end
 
   // RAM use

@@ -1301,8 +1301,10 @@ package lve_tb_mc_pkg;
       check_sk_counts(row, halves, uncorrectable, scrub);
     endtask
 
-    // Distinct valid rows, spread over the store
+    // Distinct valid rows, spread over the store. Row 255, which a macro store keeps in
+    // flops beside its zero row, is always one of them where the store has it.
     function void pick_rows(int count, ref int rows[$]);
+      if (env.ports * onus > 255) rows.push_back(255);
       while (rows.size() < count) begin
         int row = $urandom_range(env.ports * onus - 1);
         if (!(row inside {rows})) rows.push_back(row);

@@ -280,20 +280,31 @@ module lve_tb_top;
 `endif
   initial lve_sk_door::present = 1'b1;
 
-  if (SK_ROWS * 144 <= 4096) begin : g_sk_flops
+  if (SK_ROWS * 144 <= lve_pkg::RAM_FLOP_MAX_BITS) begin : g_sk_flops
     always @(negedge clk)
       if (lve_sk_door::request)
         `LVE_TB_SK_RAM.g_flops.mem_q[lve_sk_door::row] =
             `LVE_TB_SK_RAM.g_flops.mem_q[lve_sk_door::row] ^ lve_sk_door::mask[143:0];
   end else begin : g_sk_macros
+    // The store keeps macro address 255 at zero, and the key row of that address in a flop.
+    localparam int unsigned SK_SPARE_ROWS = SK_ROWS / 256;
+
     for (genvar tile = 0; tile < (SK_ROWS + 255) / 256; tile++) begin : g_tile
       for (genvar column = 0; column < 3; column++) begin : g_column
         always @(negedge clk)
-          if (lve_sk_door::request && lve_sk_door::row / 256 == tile)
+          if (lve_sk_door::request && lve_sk_door::row / 256 == tile &&
+              (SK_SPARE_ROWS == 0 || lve_sk_door::row % 256 != 255))
             `LVE_TB_SK_RAM.g_macros.g_rows[tile].g_columns[column].g_256x64.u_macro.mem[lve_sk_door::row % 256] =
                 `LVE_TB_SK_RAM.g_macros.g_rows[tile].g_columns[column].g_256x64.u_macro.mem[lve_sk_door::row % 256]
                 ^ lve_sk_door::mask[64*column+:64];
       end
+    end
+
+    if (SK_SPARE_ROWS > 0) begin : g_spare
+      always @(negedge clk)
+        if (lve_sk_door::request && lve_sk_door::row % 256 == 255)
+          `LVE_TB_SK_RAM.g_macros.g_spare.mem_q[lve_sk_door::row / 256] =
+              `LVE_TB_SK_RAM.g_macros.g_spare.mem_q[lve_sk_door::row / 256] ^ lve_sk_door::mask[143:0];
     end
   end
 `undef LVE_TB_SK_RAM

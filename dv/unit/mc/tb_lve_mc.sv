@@ -43,6 +43,7 @@ module tb_lve_mc_bench
   localparam bit FLOP_STORE = ROWS * CODE_W <= 4096;
   localparam int MACRO_DEPTH = 256;
   localparam int MACRO_ROWS = (ROWS + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int ZERO_ADDR = MACRO_DEPTH - 1;  // zero row of every macro row
   localparam int REGS_CYCLES = 2;  // register block, CMD write to request
   localparam int LOAD_BOUND = 16 - REGS_CYCLES;
   localparam int DERIVE_BOUND = 60 - REGS_CYCLES;
@@ -322,6 +323,26 @@ module tb_lve_mc_bench
   // BACKDOOR
   // Flips go onto clean rows only, so that no pending write-back of the scrub
   // can overwrite them.
+
+  // The wrapper keeps the rows at the zero address of a macro row in flops, named here as in
+  // the flop store's backdoor.
+  localparam int SPARE_ROWS = ROWS / MACRO_DEPTH;
+
+  if (!FLOP_STORE && SPARE_ROWS > 0) begin : g_spare_door
+    task automatic flip_spare(int index, logic [CODE_W-1:0] mask);
+      for (int spare = 0; spare < SPARE_ROWS; spare++) begin
+        if (spare == index) begin
+          dut.u_sk_store.u_ram.g_macros.g_spare.mem_q[spare] =
+              dut.u_sk_store.u_ram.g_macros.g_spare.mem_q[spare] ^ mask;
+        end
+      end
+    endtask
+  end else begin : g_spare_door
+    task automatic flip_spare(int index, logic [CODE_W-1:0] mask);
+      $fatal(1, "no session row sits at the zero address of a macro row");
+    endtask
+  end
+
   if (FLOP_STORE) begin : g_door
     // Each row is named by a constant index, because Verilator refused now and then to store
     // into the flop array at an index known only at run time.
@@ -345,7 +366,7 @@ module tb_lve_mc_bench
 `define LVE_TB_DOOR_ROW(ROW) \
     if (MACRO_ROWS > ROW) begin : g_row_``ROW \
       always @(door_open) begin \
-        if (door_row / MACRO_DEPTH == ROW) begin \
+        if (door_row / MACRO_DEPTH == ROW && door_row % MACRO_DEPTH != ZERO_ADDR) begin \
           `LVE_TB_DOOR_FLIP(ROW, 0, door_mask[63:0]) \
           `LVE_TB_DOOR_FLIP(ROW, 1, door_mask[127:64]) \
           `LVE_TB_DOOR_FLIP(ROW, 2, 64'(door_mask[CODE_W-1:128])) \
@@ -370,13 +391,68 @@ module tb_lve_mc_bench
                                        MACRO_ROWS);
 
     task automatic flip(int row, logic [CODE_W-1:0] mask);
-      door_row   = row;
-      door_mask  = mask;
-      door_taken = 1'b0;
-      ->door_open;
-      wait (door_taken);
+      if (row % MACRO_DEPTH == ZERO_ADDR) begin
+        g_spare_door.flip_spare(row / MACRO_DEPTH, mask);
+      end else begin
+        door_row   = row;
+        door_mask  = mask;
+        door_taken = 1'b0;
+        ->door_open;
+        wait (door_taken);
+      end
     endtask
   end
+
+  // READ PORT
+  // The store's RAM output and, in a macro build, the output of every macro, named by constant
+  // indices as in the backdoor. Once a read is decoded no key may stay there.
+  logic port_clear;
+  int   port_held_cycles;
+
+  if (FLOP_STORE) begin : g_port
+    assign port_clear = dut.u_sk_store.u_ram.rdata_o === '0;
+  end else begin : g_port
+    logic [3:0] tiles_clear;
+
+`define LVE_TB_PORT_ROW(ROW) \
+    if (MACRO_ROWS > ROW) begin : g_port_``ROW \
+      assign tiles_clear[ROW] = \
+          dut.u_sk_store.u_ram.g_macros.g_rows[ROW].g_columns[0].g_256x64.u_macro.rd_out === '0 \
+          && dut.u_sk_store.u_ram.g_macros.g_rows[ROW].g_columns[1].g_256x64.u_macro.rd_out === '0 \
+          && dut.u_sk_store.u_ram.g_macros.g_rows[ROW].g_columns[2].g_256x64.u_macro.rd_out === '0; \
+    end else begin : g_port_``ROW \
+      assign tiles_clear[ROW] = 1'b1; \
+    end
+
+    `LVE_TB_PORT_ROW(0)
+    `LVE_TB_PORT_ROW(1)
+    `LVE_TB_PORT_ROW(2)
+    `LVE_TB_PORT_ROW(3)
+
+`undef LVE_TB_PORT_ROW
+
+    assign port_clear = &tiles_clear && dut.u_sk_store.u_ram.rdata_o === '0;
+  end
+
+  // A row read is decoded in the next cycle, so the port may show it for one cycle. Out of
+  // reset the macro outputs are unknown until the first idle cycles have cleared them.
+  int since_reset;
+  bit port_held_reported;  // one report for each stretch
+
+  always @(posedge clk) begin
+    since_reset = rst_n ? since_reset + 1 : 0;
+    port_held_cycles = port_clear ? 0 : port_held_cycles + 1;
+    if (port_held_cycles == 0) port_held_reported = 1'b0;
+    if (since_reset > 4 && port_held_cycles > 1 && !port_held_reported) begin
+      fail($sformatf("cycle %0d: the session-key RAM output has held a word for %0d cycles",
+                     cycle, port_held_cycles));
+      port_held_reported = 1'b1;
+    end
+  end
+
+  task automatic check_port_clear(string what);
+    check(port_clear, $sformatf("session-key RAM output not zero after %s", what));
+  endtask
 
   task automatic place_flips(int row, logic [CODE_W-1:0] mask);
     g_door.flip(row, mask);
@@ -1127,6 +1203,29 @@ module tb_lve_mc_bench
     end
   endtask
 
+  // No key on the RAM output after a load, a derive, a MIC and a scrub step, with the scrub off
+  // around the commands so that it reads nothing in between
+  task automatic test_read_port();
+    int row = $urandom_range(ROWS - 1);
+    int latency;
+    int pass_at;
+    lve_result_e result;
+    logic [MIC_W-1:0] mic;
+    stop_scrub();
+    load(row);
+    check_port_clear("a session-key load");
+    derive(row, latency);
+    check_port_clear("a derive");
+    mic_command(row, MC_MIC_GEN, 48, lve_dir_e'($urandom_range(1)), 1'b1, '0, result, mic,
+                latency);
+    check_port_clear("a MIC");
+    set_scrub(1'b1, 0);
+    wait_pass(pass_at);
+    stop_scrub();
+    check_port_clear("a scrub pass");
+    check_events("read port");
+  endtask
+
   // A request in each cycle around the scrub step that repairs a row
   task automatic test_scrub_step();
     int row = ROWS == 1 ? 0 : $urandom_range(ROWS - 1, ROWS / 2);
@@ -1400,6 +1499,7 @@ module tb_lve_mc_bench
     test_flips_command();
     test_flips_scrub();
     test_backdoor_rows();
+    test_read_port();
     test_scrub_step();
     test_abort();
     test_reset();
