@@ -83,9 +83,10 @@ PNR_REPORTS = $(1)/reports/asap7/$(LAYOUT_NICKNAME)/base
 # 0 is a pass, and exit 2 (no answer) can hide a real fault.
 #
 # The reset is named so that registers which synthesis merged or found
-# constant out of reset still have partners. Where the reference holds x (a
-# read past the end of an array), the netlist may give any value there, as
-# synthesis assumed, so the job then takes the x as a don't-care.
+# constant out of reset still have partners. The run fails where the
+# findings of the reference name an x (x, undriven, full_case or
+# parallel_case), so that golden_x stays free and no x of the RTL is taken
+# as a don't-care.
 #
 # The control rule is off because, with it on, the checker refuses the ladder
 # of synthesis stages (a control hazard at the reset synchronizer) and the
@@ -101,8 +102,8 @@ cp $(3) $(5)/in/net.v
 cp -r $(4) $(5)/in/stages
 $(SYNTH_TOOL) ref --top $(1) $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) --findings $(5)/in/findings.txt \
 	-o $(5)/in/ref.v -F $(2)
-golden_x=free; \
-if grep -E '^(x|undriven|full_case|parallel_case) ' $(5)/in/findings.txt; then golden_x=dont_care; fi; \
+if grep -E '^(x|undriven|full_case|parallel_case) ' $(5)/in/findings.txt; then \
+	echo "$(5)/in/findings.txt: the reference holds x (lines above)"; exit 1; fi
 printf '%s\n' \
 	"input_paths:" \
 	"  - ['in/ref.v', 'in/ref.v.boxes']" \
@@ -115,7 +116,7 @@ printf '%s\n' \
 	"controls: plain" \
 	"reset: {rst_ni: 0}" \
 	"reset_cycles: $(EQ_RESET_CYCLES)" \
-	"golden_x: $$golden_x" \
+	"golden_x: free" \
 	"coarse_cells: true" \
 	"clock: ['clk_i']" \
 	"hints: ['in/stages']" \
