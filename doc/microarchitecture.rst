@@ -1359,18 +1359,20 @@ The unit has four parts:
 Storage
 ~~~~~~~
 
-=========  ========================  =====================================
+=========  ========================  ==============================================
 build      session rows (144 bits)   built as
-=========  ========================  =====================================
-default    1,024                     12 ``fakeram_256x64`` (4 x 3)
-layout     256                       3 ``fakeram_256x64``
+=========  ========================  ==============================================
+default    1,024                     12 ``fakeram_256x64`` (4 x 3), 4 rows in flops
+layout     256                       3 ``fakeram_256x64``, 1 row in flops
 smoke      128                       3 ``fakeram_256x64``, half used
-25G        512                       6 ``fakeram_256x64``
+25G        512                       6 ``fakeram_256x64``, 2 rows in flops
 ONU        1                         144 flops
-=========  ========================  =====================================
+=========  ========================  ==============================================
 
 A row is the key store's codeword, padded to 192 bits across three macro
-columns. The message buffer adds one more ``fakeram_256x64`` in every build.
+columns. The last address of every macro row is kept at zero for clearing
+the macro outputs (see the session-key store below), so the rows that would
+sit there (255, 511 and so on) are held in flops. The message buffer adds one more ``fakeram_256x64`` in every build.
 The sequencer holds four 128-bit registers of key material (the key in use,
 L, the next message block and the derived key in the response) and the core
 three more (input state, input key, result) besides the round's own.
@@ -1521,9 +1523,15 @@ pulse comes 3 cycles after the last row's visit, whether or not that row was
 read, so with no request in between a pass takes exactly ``R * max(N, 4)``
 cycles. After a zeroize the scrub goes on from its row.
 
-The RAM's read port keeps the codeword of the last row read (flops in the ONU
-build, the macro outputs elsewhere) until the next read. This is listed as a
-known weakness.
+No codeword stays on the RAM's read port after it has been decoded. In the
+ONU build the flop array gives zero in every cycle without a read. In the
+other builds the wrapper (``ZERO_ROW``) writes zero to the last address of
+every macro in the first idle cycle out of reset, and reads that address in
+every macro in the first idle cycle after each read. The store never uses
+the RAM in DECODE, so the zero row is read there, after every command read
+and scrub read alike, and no step or command takes longer. The rows that
+fall on the zero address are flops with a read register that is also
+cleared.
 
 Masked S-box and round
 ----------------------
@@ -1628,7 +1636,10 @@ The round constant enters share 0 of the substituted key word in stage B.
 A cleared S-box register holds shares of zero, whose image is a sharing of
 ``S(0)`` rather than zero. To give the same stage B contents as the unmasked
 round, we register ``clear_i`` in ``cleared_a_q`` and load zero into the stage
-B registers in the cycle after a clear.
+B registers in the cycle after a clear. ``cleared_a_q`` is control state and
+resets low, so a clear taken only while in reset does not reach stage B. The
+core holds the clear until a start, and the pipeline never clears, so
+neither depends on it.
 
 ================================  ==========================  =====  =========================
 register                          width                       reset  content
@@ -1637,7 +1648,7 @@ register                          width                       reset  content
 ``key_a_q``                       4 x 128                     none   key shares
 ``round_const_a_q``               8                           none   round constant
 ``tag_a_q``                       ``tag_t``                   none   tag
-``cleared_a_q``                   1                           none   stage A was cleared
+``cleared_a_q``                   1                           low    stage A was cleared
 ``valid_a_q``                     1                           low    stage A valid
 ``state_b_q``                     4 x 128                     none   state shares out
 ``key_b_q``                       4 x 128                     none   round key shares out
@@ -2011,7 +2022,7 @@ seeded_i        in    the generator's seeded output, tied low when unmasked
 ==============  ====  ==================================================
 
 STATUS[5] is ``seeded_i`` in a masked build and zero otherwise. CONFIG[15] is
-``CFG.masked``. VERSION reads 0x00010500.
+``CFG.masked``. VERSION reads 0x00010600.
 
 Not seeded
 ~~~~~~~~~~
