@@ -1,6 +1,7 @@
 [gold]
 plugin -i slang
-# Only lve_aes_round.sv differs, so its S-boxes are black boxes.
+# Only the package's xtime differs, and the round takes it only through
+# MixColumns, so the S-boxes are black boxes.
 read_slang -D SYNTHESIS --top lve_aes_round -F rtl/lve.f -F rtl/lve_macros_sim.f --blackboxed-module lve_aes_sbox
 prep -top lve_aes_round
 flatten
