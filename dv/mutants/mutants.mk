@@ -24,18 +24,26 @@ top_onu_errors_SIM_ONLY := yes
 # EQUIVALENCE PROOFS
 # A survivor is waived only where eqy proves it equivalent. Each proof
 # compares rtl/ with the copy that the runner makes for its row, so the
-# runner runs first and fails the proof if it cannot apply the fault.
-MUTANT_PROOFS := $(wildcard dv/mutants/m*.eqy)
+# runner runs first and fails the proof if it cannot apply the fault. A row
+# can have several proofs, named after it (m88.eqy, m88_mask.eqy), and the
+# runner then makes its copy once.
+MUTANT_PROOFS := $(sort $(wildcard dv/mutants/m*.eqy))
 
 .PHONY: mutant-proofs
 mutant-proofs:
 	@[ -n "$(strip $(MUTANT_PROOFS))" ] || { echo "mutant-proofs: no proof in dv/mutants"; exit 1; }
-	@status=0; for proof in $(MUTANT_PROOFS); do \
-	  id=$$(basename $$proof .eqy); \
-	  if MUTANT_WORK=build/mutants dv/mutants/run_mutants dv/mutants/mutants.tsv --only $$id -j 1 \
-	    && eqy -f -j $(or $(NPROC),2) -d build/mutants/$$id-eqy $$proof > build/mutants/$$id-eqy.log 2>&1; \
-	  then echo "$$id: proved equivalent"; \
-	  else echo "$$id: not proved, see build/mutants/$$id-eqy.log"; status=1; fi; \
+	@status=0; applied=" "; for proof in $(MUTANT_PROOFS); do \
+	  name=$$(basename $$proof .eqy); id=$${name%%_*}; \
+	  case "$$applied" in *" $$id "*) ;; *) \
+	    MUTANT_WORK=build/mutants dv/mutants/run_mutants dv/mutants/mutants.tsv --only $$id -j 1 \
+	      && applied="$$applied$$id ";; \
+	  esac; \
+	  case "$$applied" in *" $$id "*) ;; *) \
+	    echo "$$name: not proved, the runner could not make the copy of $$id"; status=1; continue;; \
+	  esac; \
+	  if eqy -f -j $(or $(NPROC),2) -d build/mutants/$$name-eqy $$proof > build/mutants/$$name-eqy.log 2>&1; \
+	  then echo "$$name: proved equivalent"; \
+	  else echo "$$name: not proved, see build/mutants/$$name-eqy.log"; status=1; fi; \
 	done; exit $$status
 
 # MANAGEMENT CRYPTO TEST
