@@ -140,21 +140,52 @@ module lve_switch_sched #(
   assign current = clear_i ? '0 : stored;
 
   // FRAME COMPARES
+  // Each compare is made on every forwarding source and the result selected after, so that the
+  // forwarding select and its fan-out are not in front of the 48-bit compares. A clear reads as a
+  // context of zeros.
+  localparam int unsigned SOURCES = 4;  // pend_q, last_q, broadcast, RAM
+
+  context_t               source     [SOURCES];
+  logic     [SOURCES-1:0] pick;
+  logic     [SOURCES-1:0] fcnt_due;
+  logic     [SOURCES-1:0] fcnt_before_end;
+  logic     [SOURCES-1:0] count_reached   [2];
+  logic     [SOURCES-1:0] rx_count_before_end;
+
+  assign source[0] = pend_q.data;
+  assign source[1] = last_q.data;
+  assign source[2] = bcast_read_q;
+  assign source[3] = context_t'(ram_rd_data);
+
+  assign pick[0] = pend_hit;
+  assign pick[1] = !pend_hit && last_hit;
+  assign pick[2] = !pend_hit && !last_hit && read_bcast_q;
+  assign pick[3] = !pend_hit && !last_hit && !read_bcast_q;
+
+  for (genvar index = 0; index < SOURCES; index++) begin : g_source
+    assign fcnt_due[index]            = fcnt_i >= source[index].first;
+    assign fcnt_before_end[index]     = fcnt_i <= source[index].last;
+    assign count_reached[0][index]    = count_i[0] >= source[index].first;
+    assign count_reached[1][index]    = count_i[1] >= source[index].first;
+    assign rx_count_before_end[index] = count_i[RX] <= source[index].last;
+  end
+
   logic frag_due;
   logic frag_in_window;
   logic [1:0] count_due;
   logic rx_count_in_window;
   logic [1:0] count_past;
 
-  assign frag_due       = fcnt_i >= current.first;
-  assign frag_in_window = frag_due && (fcnt_i <= current.last);
+  assign frag_due       = clear_i || (pick & fcnt_due) != '0;
+  assign frag_in_window = frag_due && (clear_i ? fcnt_i == '0 : (pick & fcnt_before_end) != '0);
 
   for (genvar d = 0; d < 2; d++) begin : g_count
-    assign count_due[d]  = count_valid_i[d] && (count_i[d] >= current.first);
+    assign count_due[d]  = count_valid_i[d] && (clear_i || (pick & count_reached[d]) != '0);
     assign count_past[d] = count_valid_i[d] && (frame_i <= count_i[d]);
   end
 
-  assign rx_count_in_window = count_due[RX] && (count_i[RX] <= current.last);
+  assign rx_count_in_window = count_due[RX] &&
+      (clear_i ? count_i[RX] == '0 : (pick & rx_count_before_end) != '0);
 
   // TAKES
   logic lazy;
@@ -304,6 +335,14 @@ module lve_switch_sched #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     result_o inside {RES_KEY_GRACE, RES_SW_GRACE} |-> taken.taken[RX] && count_valid_i[RX]
       && count_i[RX] >= taken.first && count_i[RX] <= taken.last);
+
+  // An unused source may hold x in four-state simulation, so the check waits for a known context.
+  compares_as_current_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (frag_i || lazy) && !$isunknown({current, fcnt_i, count_i[RX]}) |->
+      frag_due == (fcnt_i >= current.first)
+      && frag_in_window == (frag_due && fcnt_i <= current.last)
+      && rx_count_in_window == (count_due[RX] && count_i[RX] <= current.last));
 
   transmit_lazy_take_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) lazy && stale_o);
