@@ -45,7 +45,8 @@ module lve_ks_sched #(
   localparam lve_dir_e RX_DIR = rx_dir(CFG.role);
 
   // REQUEST QUEUES
-  req_t               head        [NPD];
+  logic [STAMP_W-1:0] next_stamp;
+  logic [STAMP_W-1:0] head_slack  [NPD];  // the head's deadline less the next stamp
   req_t               chosen      [NPD];
   logic [ENTRY_W-1:0] write_ptr_q [NPD];
   logic [ENTRY_W-1:0] head_ptr_q  [NPD];
@@ -92,17 +93,25 @@ module lve_ks_sched #(
       end
     end
 
+    // The slack of every entry is formed before the head is selected, so that the subtraction
+    // is not in series with the head pointer's select.
+    logic [STAMP_W-1:0] entry_slack[QUEUE_DEPTH];
+
+    for (genvar entry = 0; entry < QUEUE_DEPTH; entry++) begin : g_slack
+      assign entry_slack[entry] = entries_q[entry].deadline - next_stamp;
+    end
+
     // A queue of 3 leaves one pointer value unused, so its reads select
     // among the entries alone and never index past the end.
     if ((QUEUE_DEPTH & (QUEUE_DEPTH - 1)) == 0) begin : g_indexed
-      assign head[pd]   = entries_q[head_ptr_q[pd]];
-      assign chosen[pd] = entries_q[chosen_ptr_q[pd]];
+      assign head_slack[pd] = entry_slack[head_ptr_q[pd]];
+      assign chosen[pd]     = entries_q[chosen_ptr_q[pd]];
     end else begin : g_selected
       always_comb begin
-        head[pd]   = entries_q[0];
-        chosen[pd] = entries_q[0];
+        head_slack[pd] = entry_slack[0];
+        chosen[pd]     = entries_q[0];
         for (int entry = 1; entry < QUEUE_DEPTH; entry++) begin
-          if (head_ptr_q[pd] == ENTRY_W'(entry)) head[pd] = entries_q[entry];
+          if (head_ptr_q[pd] == ENTRY_W'(entry)) head_slack[pd] = entry_slack[entry];
           if (chosen_ptr_q[pd] == ENTRY_W'(entry)) chosen[pd] = entries_q[entry];
         end
       end
@@ -112,8 +121,6 @@ module lve_ks_sched #(
   // COMPARE AND RANK
   // A head is picked for the next cycle, so lateness is judged against
   // stamp + 1, the cycle in which it would enter a pipeline.
-  logic [STAMP_W-1:0] next_stamp;
-  logic [STAMP_W-1:0] deadline   [NPD];
   logic [STAMP_W-1:0] slack      [NPD];
   logic [ PORT_W-1:0] rotated    [NPD];
   logic [    NPD-1:0] live;
@@ -129,8 +136,7 @@ module lve_ks_sched #(
   for (genvar pd = 0; pd < NPD; pd++) begin : g_heads
     localparam int unsigned PORT = pd / 2;
     localparam bit RECEIVE = (pd % 2) == int'(RX_DIR);
-    assign deadline[pd] = head[pd].deadline;
-    assign slack[pd] = deadline[pd] - next_stamp;
+    assign slack[pd] = head_slack[pd];
     assign rotated[pd] = PORT_W'(PORT) - rotation_q;
     assign live[pd] = (pending_q[pd] != '0);
     assign late[pd] = RECEIVE && slack[pd][STAMP_W-1];
