@@ -96,3 +96,44 @@ eq-layout:
 	@[ -f $(EQ_NETLIST) ] || { echo "eq-layout: no netlist at $(EQ_NETLIST)"; exit 1; }
 	@[ -d $(EQ_STAGES) ] || { echo "eq-layout: no synthesis stages at $(EQ_STAGES)"; exit 1; }
 	$(call EQ,$(LAYOUT_TOP),$(RTL_FILES) $(LAYOUT_FILES),$(EQ_NETLIST),$(EQ_STAGES),$(BUILD)/eq/$(basename $(notdir $(EQ_NETLIST))))
+
+# HIERARCHICAL PROOF
+# make eq-hier proves the layout build in parts, for when the flat proof of
+# the whole build gives no answer. Synthesis keeps every unit of
+# EQ_HIER_UNITS as a module of its own, with the ports of its text and no
+# logic across its border. The first part is the top's own logic with every
+# such unit a black box, and each further part opens the instances of one
+# unit while the others stay boxed. A box is compared at its pins, so the
+# parts together prove this netlist equal to the RTL. It is a synthesis of
+# its own and not the netlist that the layout flow reads. The AES pipeline,
+# the management unit and the register unit take type parameters, which a
+# black box cannot carry, so they are proved in every part.
+EQ_HIER_UNITS ?= intake cb_gen combine port_ctrl ks_sched selftest err_stats
+EQ_HIER_PARTS := top $(EQ_HIER_UNITS)
+EQ_HIER_SYNTH := $(BUILD)/synth-hier/$(LAYOUT_TOP)
+EQ_HIER_NETLIST := $(EQ_HIER_SYNTH)/$(LAYOUT_TOP).v
+EQ_HIER_WORK := $(BUILD)/eq-hier
+eq_hier_boxes = $(addprefix lve_,$(filter-out $(1),$(EQ_HIER_UNITS)))
+
+.PHONY: eq-hier $(addprefix eq-hier-,$(EQ_HIER_PARTS))
+
+$(EQ_HIER_NETLIST): SYNTH_KEEP += $(addprefix lve_,$(EQ_HIER_UNITS))
+$(EQ_HIER_NETLIST): $(wildcard rtl/*.sv) $(LAYOUT_FILES) $(SDC)
+	@mkdir -p $(@D)
+	$(call SYNTH,$(LAYOUT_TOP),$(RTL_FILES) $(LAYOUT_FILES),$(SDC),$(EQ_HIER_SYNTH)) \
+	  > $(EQ_HIER_SYNTH)/synth.log 2>&1 || { tail -20 $(EQ_HIER_SYNTH)/synth.log; exit 1; }
+
+$(addprefix eq-hier-,$(EQ_HIER_PARTS)): eq-hier-%: $(EQ_HIER_NETLIST)
+	$(call EQ_BOXED,$(LAYOUT_TOP),$(RTL_FILES) $(LAYOUT_FILES),$(EQ_HIER_NETLIST),$(EQ_HIER_SYNTH)/stages,$(EQ_HIER_WORK)/$*,$(call eq_hier_boxes,$*))
+
+# Every part runs, and each one's result and time are printed, even where
+# one fails.
+eq-hier: $(EQ_HIER_NETLIST)
+	@mkdir -p $(EQ_HIER_WORK)
+	@sha256sum $(EQ_HIER_NETLIST)
+	@status=0; for part in $(EQ_HIER_PARTS); do \
+	  start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory eq-hier-$$part > $(EQ_HIER_WORK)/$$part.log 2>&1; then result=pass; \
+	  else result=fail; status=1; fi; \
+	  echo "eq-hier-$$part: $$result in $$(( $$(date +%s) - start )) s ($(EQ_HIER_WORK)/$$part.log)"; \
+	done; exit $$status
