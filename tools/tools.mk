@@ -77,10 +77,11 @@ endef
 PNR_REPORTS = $(1)/reports/asap7/$(LAYOUT_NICKNAME)/base
 
 # EQUIVALENCE
-# $(call EQ,top,file list,netlist,stages folder,work folder). The checker
-# refuses inputs in its own folder and paths through symbolic links, so the
-# inputs are copied one level down and it runs in the real folder. Only exit
-# 0 is a pass, and exit 2 (no answer) can hide a real fault.
+# $(call EQ,top,file list,netlist,stages folder,work folder,reference
+# flags or empty). The checker refuses inputs in its own folder and paths
+# through symbolic links, so the inputs are copied one level down and it runs
+# in the real folder. Only exit 0 is a pass, and exit 2 (no answer) can hide
+# a real fault.
 #
 # The reset is named so that registers which synthesis merged or found
 # constant out of reset still have partners. The run fails where the
@@ -100,7 +101,7 @@ rm -rf $(5)/in
 mkdir -p $(5)/in
 cp $(3) $(5)/in/net.v
 cp -r $(4) $(5)/in/stages
-$(SYNTH_TOOL) ref --top $(1) $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) --findings $(5)/in/findings.txt \
+$(SYNTH_TOOL) ref --top $(1) $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) $(6) --findings $(5)/in/findings.txt \
 	-o $(5)/in/ref.v -F $(2)
 if grep -E '^(x|undriven|full_case|parallel_case) ' $(5)/in/findings.txt; then \
 	echo "$(5)/in/findings.txt: the reference holds x (lines above)"; exit 1; fi
@@ -124,6 +125,26 @@ printf '%s\n' \
 	"threads: $(NPROC)" \
 	"budget_wall_s: $(EQ_BUDGET)" > $(5)/job.yaml
 cd $$(realpath $(5)) && $(EQ_TOOL) --config job.yaml 2>&1 | tee eq.log; exit $${PIPESTATUS[0]}
+endef
+
+# BOXED EQUIVALENCE
+# $(call EQ_BOXED,top,file list,netlist,stages folder,work folder,black
+# boxes). The reference keeps the named modules as black boxes (--blackbox),
+# one box per set of parameters (name__HASH). The netlist must keep them as
+# modules (SYNTH_KEEP). tools/box_netlist.py drops their bodies from a copy
+# of it and gives each instance the box that the reference has under the
+# same instance name. It fails where an instance of one side has no partner
+# on the other. The proof is then that of the EQ recipe, whose reference
+# takes the same boxes, and the pass line counts the boxes compared at their
+# pins. The stages of synthesis do not name the boxes, so the checker leaves
+# them out of its search ("ladder left out").
+EQ_BOX_FLAGS = $(foreach module,$(1),--blackbox $(module))
+define EQ_BOXED
+mkdir -p $(5)/boxed
+$(SYNTH_TOOL) ref --top $(1) $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) $(call EQ_BOX_FLAGS,$(6)) \
+	-o $(5)/boxed/ref.v -F $(2) > $(5)/boxed/ref.log 2>&1 || { tail -20 $(5)/boxed/ref.log; exit 1; }
+python3 tools/box_netlist.py $(3) $(5)/boxed/ref.v $(5)/boxed/net.v $(6) > $(5)/boxed/boxes.txt || { cat $(5)/boxed/boxes.txt; exit 1; }
+$(call EQ,$(1),$(2),$(5)/boxed/net.v,$(4),$(5),$(call EQ_BOX_FLAGS,$(6)))
 endef
 
 comma := ,
