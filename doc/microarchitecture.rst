@@ -1034,52 +1034,69 @@ Results
 ~~~~~~~
 
 The unit rows come from ``make pnr`` and the whole row from ``make
-pnr-whole``, on the RTL of release 1.4. The register unit and the whole build
-ran on the final RTL, and the other units on a commit whose netlists are the
-same (port control's was synthesized again and is byte-identical). Slack is
-after extraction of the routed layout, in ps, the worst at each corner. Total
-negative slack is 0 in every run, and every net is routed. Wall time is that
-of the flow alone, with 2 or 3 threads, while other layouts, synthesis and
-Verilator runs shared the machine at a load average of 20 to 40.
+pnr-whole``, on the RTL of release 1.6. Port control and the scheduler ran
+on the final RTL, after their compares were restructured for timing, and
+the other units and the whole build on the commit before, whose RTL of
+those units is the same. Slack is after extraction of the routed layout, in
+ps, the worst at each corner. Total negative slack is 0 in every run, and
+every net is routed. Wall time is that of the flow alone, with 1 to 3
+threads, while other layouts, synthesis and Verilator runs shared the
+machine at a load average of up to 40. The router of the whole build was
+killed once for memory, and the flow was resumed at the detailed route, so
+its wall time is the sum of both parts.
 
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
 run         cells    macros  setup WC  hold WC  setup BC  hold BC  DRC   hold  core area    wall
                                                                          bufs  (um^2)       (s)
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
-intake      3,876    0       154.36    7.52     855.12    8.96     0     42    1,185.1      68
-port_ctrl   42,885   11      260.88    18.31    874.53    11.33    0     418   29,515.6     236
-cb_gen      16,706   0       425.94    35.52    961.19    20.05    0     0     5,723.5      139
-ks_sched    12,024   0       439.38    25.08    961.52    16.38    0     0     3,448.6      105
-aes_pipe    47,124   0       362.03    8.00     1,119.26  8.28     0     343   16,110.5     239
-combine     35,815   2       660.00    37.62    1,082.77  14.54    0     48    13,485.5     239
-err_stats   22,899   0       233.43    26.22    866.94    16.55    0     30    9,249.4      184
-regs        9,467    0       201.01    11.45    666.66    6.77     0     207   2,930.6      216
-mc          18,244   4       391.16    18.27    1,078.13  11.88    0     205   13,198.5     173
-whole       416,941  30      166.76    16.15    633.62    9.25     0     5152  184,623.2    2216
+intake      3,876    0       154.36    7.52     855.12    8.96     0     42    1,185.1      192
+port_ctrl   44,501   11      248.05    18.43    858.12    12.70    0     1036  29,803.9     536
+cb_gen      16,614   0       441.97    33.20    970.08    17.55    0     0     5,731.7      199
+ks_sched    12,035   0       465.60    18.79    972.43    10.18    0     77    3,436.0      69
+aes_pipe    47,124   0       362.03    8.00     1,119.26  8.28     0     343   16,110.5     257
+combine     35,815   2       660.00    37.62    1,082.77  14.54    0     48    13,485.5     172
+err_stats   22,899   0       233.43    26.22    866.94    16.55    0     30    9,249.4      242
+regs        9,595    0       212.93    10.85    668.35    7.24     0     139   2,948.2      114
+mc          19,318   4       372.42    12.90    956.20    8.71     0     217   13,567.1     156
+whole       418,171  30      208.29    13.65    638.54    9.80     0     4249  185,110.7    1786
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
 
 Every run meets every criterion, and the layout check passed on all 9 units
 and on the whole build. Before the hold repair the AES pipeline had 6 misses
-at BC (input to register, the worst -1.45 ps) and the register unit 42 (41
-input to register, 1 input to output, the worst -4.82 ps). The management
-unit's 4 macros are 3 for its 256 session rows and the message buffer. The statistics unit holds the 49 clock gates of the
-layout build, which the flow and the equivalence check take with no setting
-of their own.
+at BC (input to register, the worst -1.45 ps), the register unit 4 (the
+worst -0.61 ps) and port control 2 (register to macro, -5.31 ps). The
+management unit's 4 macros are 3 for its 256 session rows and the message
+buffer. The statistics unit holds the 49 clock gates of the layout build,
+which the flow and the equivalence check take with no setting of their own.
 
-The whole build synthesized to 385,769 cells (met with 68 ps by the
-synthesis estimate). Before the hold repair it had 249 hold misses at BC (154
-input to register, 48 register to macro, 47 register to register), the worst
--23.45 ps (register to macro), and the repair added 5,152 hold buffers, 1.2 %
-of its cells. No unit needed more than 1.4 % of its cells as hold buffers. A
-run of the whole build on the RTL just before the register block counted a
-MIC mismatch a cycle later also met every criterion (411,624 cells, setup
-229.81 ps at WC, hold 12.27 ps at BC, 3,271 hold buffers, 21 register to
-register and 8 input to register misses before the repair), and its routed
-netlist was proved equal to its RTL in about 9 minutes.
+The whole build synthesized to 387,650 cells (met with 90 ps by the
+synthesis estimate). Before the hold repair it had 162 hold misses at BC
+(137 input to register, 24 register to register, 1 register to macro), the
+worst -15.20 ps, and the repair added 4,249 hold buffers, 1.0 % of its
+cells. At most 2.3 % of a unit's cells are hold buffers (port control).
+
+The flat equivalence proof of the routed whole netlist gave no answer
+within its budget of 3,600 s (``make eq-layout``, at a load average of about
+30, where the checker dropped the stages of synthesis as hints after about
+180 s). ``make eq-hier`` instead proves the layout build in parts: a
+synthesis of its own that keeps intake, CB generator, combine, port
+control, scheduler, self-test and statistics as modules, with the top's own
+logic proved with all 17 of their instances as black boxes and each unit
+proved open with the others boxed. The AES pipeline, the management unit
+and the register unit take type parameters, which the reference writer
+cannot box, so they are open in every part. Every part passed (2,012 s in
+all). That proves the kept-hierarchy netlist, not the routed one, and the
+unit layout runs are not part of it. The routed whole netlist is therefore
+checked by simulation only (``make gate``, below), and its proof is listed
+as a known issue. The hierarchical proof and the layout ran on the commit
+before the timing changes of port control and the scheduler. The routed
+unit netlists of port control and the scheduler of that commit, in all
+three builds, were proved equal to the final RTL, so the final RTL of both
+units is equal to that of the commit before.
 
 ``make gate`` on the synthesized netlist and with ``GATE_NETLIST`` set to the
 routed netlist of the whole build passed both runs on each: the random test
-of ``test-top-layout`` (seed 3, 63,138 checks, 92 s and 111 s) and the reset
+of ``test-top-layout`` (seed 3, 63,142 checks, 103 s and 68 s) and the reset
 check (9,363 checks).
 
 The same targets on the RTL of release 1.1, with the blockage, also met every
@@ -1099,24 +1116,18 @@ of release 1.1. Each unit took at most a minute (11 macros in port control,
 release 1.2 and about 10 on release 1.1, when the machine was more loaded
 (``make pnr`` and ``make pnr-whole``, which run the check after the flow).
 
-The reference of the layout build holds one constant x, which the reference
-writer reports as ``x Const in lve_top_layout``, and the job then takes every
-x of the reference as a don't-care. We traced it. The constant is the
-default input of 16 two-way selects, each of which the reference writer makes
-from an ``if``/``else if`` with no ``else``:
-
-* ``count_q`` of ``lve_fifo`` in the four queues of the port merges and the
-  eight FIFOs of the CB generators (``count_q + 1`` on a push without a pop,
-  ``count_q - 1`` on a pop without a push);
-* ``pending_q`` of each of the four port-directions in ``lve_ks_sched``, in
-  the same form.
-
-The output of each select passes a second multiplexer, whose select is the OR
-of the first one's two conditions and which keeps the register's value when
-neither holds. The x is therefore never chosen, and treating it as a
-don't-care is sound. Of the units, only port control, CB generator and
-keystream scheduler hold such a select. The others are proved with x left
-free.
+No reference holds an x. The reference writer makes an x-default from an
+``if``/``else if`` chain whose branches cannot hold together and which keeps
+the register when none holds. Earlier releases had such chains in
+``count_q`` of ``lve_fifo``, ``pending_q`` of ``lve_ks_sched`` and the row
+state and command registers of ``lve_sk_store`` (516 two-way selects in the
+layout build's management unit), and the proofs took the x as a
+don't-care. Each is now written as one enable with a select, with the same
+priority in every state, and the EQ recipe fails before the proof when the
+reference writer reports an x, so the proof never leaves a netlist value
+free. The old and new RTL of the layout build's port control, CB generator,
+scheduler and management unit, and of the ONU build's management unit, were
+proved equal to each other's netlists.
 
 ONU build
 ~~~~~~~~~
@@ -1150,28 +1161,33 @@ unit top              direction  ONU cells in synthesis, DS and US
                                  delay-line register files)
 ====================  =========  ==================================
 
-The rows come from ``make pnr-onu`` on the RTL of release 1.4, with the same
-columns as the table above. The register unit ran on the final RTL and the
-other units on a commit whose netlists are the same.
+The rows come from ``make pnr-onu`` on the RTL of release 1.6, port control
+and the scheduler on the final RTL and the other units on the commit before,
+with the same columns as the table above. The masked round unit is
+described under "Layout units" below.
 
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
 run         cells    macros  setup WC  hold WC  setup BC  hold BC  DRC   hold  core area    wall
                                                                          bufs  (um^2)       (s)
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
-intake      3,839    0       230.04    4.76     867.08    6.08     0     21    1,185.1      69
-port_ctrl   37,366   0       166.02    15.69    842.53    10.80    0     288   13,366.6     191
-cb_gen      16,754   0       443.00    47.98    970.91    21.65    0     0     5,723.5      138
-ks_sched    5,539    0       463.80    17.62    1,031.56  15.76    0     0     1,599.0      87
-combine     35,815   2       660.00    37.62    1,082.77  14.54    0     48    13,485.5     214
-err_stats   11,698   0       220.46    29.07    869.29    18.59    0     0     4,681.0      134
-regs        8,384    0       181.65    10.26    682.08    6.87     0     104   2,609.6      228
-mc          15,659   1       366.83    13.82    1,026.47  11.35    0     12    7,146.5      135
+intake      3,839    0       230.04    4.76     867.08    6.08     0     21    1,185.1      73
+port_ctrl   38,206   0       237.29    24.50    751.96    11.18    0     68    13,636.4     508
+cb_gen      16,721   0       447.11    32.91    967.95    19.47    0     0     5,731.7      140
+ks_sched    5,511    0       395.34    25.36    1,016.95  15.30    0     0     1,599.0      56
+combine     35,815   2       660.00    37.62    1,082.77  14.54    0     48    13,485.5     177
+err_stats   11,698   0       220.46    29.07    869.29    18.59    0     0     4,681.0      80
+regs        6,878    0       199.66    16.95    649.89    13.27    0     89    2,094.4      65
+mc          154,513  1       271.82    1.34     970.02    5.22     0     3012  45,083.2     328
+mask_round  206,375  0       241.06    8.44     1,013.91  10.48    0     3711  49,149.6     1241
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
 
-Every run meets every criterion, and the layout check passed on all 8
-units. Only the register unit had hold misses at BC before the repair (11,
-input to register, the worst -1.23 ps), and at most 1.3 % of a unit's cells
-are hold buffers. The management unit's one macro is the message buffer,
+Every run meets every criterion, and the layout check passed on all 9
+units. The masked round had 1,208 hold misses at BC before the repair and
+the management unit 850, all from inputs to registers (the worst -17.71 ps
+and -22.08 ps), and at most 1.9 % of a unit's cells are hold buffers (the
+management unit, whose masked core makes it about ten times the size of
+release 1.4's). Its hold slack at WC is the smallest of every run, 1.34 ps.
+The management unit's one macro is the message buffer,
 because its one session row is kept in flops. Port control has no macro, because its
 RAMs are small enough for the flop form of the RAM wrappers. The combine
 unit synthesizes to the same netlist as the layout build's DS combine unit,
@@ -1179,10 +1195,8 @@ because the transmit sizes of both roles are equal, so its row repeats that
 one. The CB generator differs from the layout build's DS one only in the
 direction bit of the counter block.
 
-The equivalence check proved every routed netlist equal to its RTL. As in
-the layout build, the references of port control, CB generator and keystream
-scheduler hold the constant x of the FIFO and pending counters and were
-proved with x as a don't-care. The others were proved with x left free.
+The equivalence check proved every routed netlist equal to its RTL, with no
+x in any reference.
 
 25G build layout
 ~~~~~~~~~~~~~~~~
@@ -1198,9 +1212,9 @@ transmit direction (DS), whose delay FIFO and ring go to 5 register files,
 and the intake stays on US, whose window contract and 24-entry storage are
 new.
 
-The rows come from ``make pnr-25g`` on the RTL of release 1.4, the register
-unit on the final RTL and the other units on a commit whose netlists are the
-same, with the same columns as the tables above. The register unit's die is
+The rows come from ``make pnr-25g`` on the RTL of release 1.6, port control
+and the scheduler on the final RTL and the other units on the commit before,
+with the same columns as the tables above. The register unit's die is
 sized at 30 % utilization (``syn/pnr.mk``), because at the default 40 % its
 2,789 ports found only 2,536 pin positions on the die's edge.
 
@@ -1208,25 +1222,24 @@ sized at 30 % utilization (``syn/pnr.mk``), because at the default 40 % its
 run         cells    macros  setup WC  hold WC  setup BC  hold BC  DRC   hold  core area    wall
                                                                          bufs  (um^2)       (s)
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
-intake      4,333    0       178.77    6.18     865.72    8.30     0     39    1,316.8      93
-port_ctrl   42,885   11      260.88    18.31    874.53    11.33    0     418   29,515.6     259
-cb_gen      19,554   0       411.03    33.82    949.05    18.22    0     1     6,750.4      122
-ks_sched    36,558   0       219.24    20.25    844.42    11.60    0     407   10,935.1     326
-combine     20,639   5       556.99    40.82    1,094.64  16.78    0     14    9,936.9      182
-err_stats   45,790   0       240.55    22.40    867.03    14.29    0     70    18,481.0     360
-regs        12,122   0       236.98    6.90     704.85    9.89     0     139   4,894.0      470
-mc          21,270   7       394.37    13.37    1,055.70  10.74    0     60    19,568.4     172
+intake      4,333    0       178.77    6.18     865.72    8.30     0     39    1,316.8      189
+port_ctrl   44,501   11      248.05    18.43    858.12    12.70    0     1036  29,803.9     536
+cb_gen      19,656   0       375.08    41.32    935.39    20.94    0     2     6,759.3      202
+ks_sched    36,061   0       184.58    18.45    830.97    12.05    0     220   10,867.4     164
+combine     20,639   5       556.99    40.82    1,094.64  16.78    0     14    9,936.9      200
+err_stats   45,790   0       240.55    22.40    867.03    14.29    0     70    18,481.0     318
+regs        12,119   0       232.40    7.32     704.91    5.91     0     192   4,871.3      128
+mc          22,542   7       354.25    13.46    989.30    10.98    0     89    20,100.7     187
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
 
 Every run meets every criterion, and the layout check passed on all 8
-units. No unit had a hold miss at BC before the repair, and at most 1.4 % of
-a unit's cells are hold buffers (the register unit). The management unit's
+units. Only the register unit had a hold miss at BC before the repair (1,
+-0.12 ps), and at most 2.3 % of a unit's cells are hold buffers (port
+control). The management unit's
 7 macros are 6 for the 512 session rows and the message buffer. The
-equivalence check proved every routed netlist equal to its RTL. The
-references of port control, the CB generator, the scheduler and the
-management unit report a constant x, as in the other builds, and were proved
-with x as a don't-care. Wall times were taken while synthesis,
-simulations and CI runs shared the machine.
+equivalence check proved every routed netlist equal to its RTL, with no x
+in any reference. Wall times were taken while synthesis, simulations and CI
+runs shared the machine.
 
 Synthesis warnings
 ------------------
@@ -2244,23 +2257,23 @@ The ONU build lays out one masked round as a unit (``mask_round`` in
 management unit are synthesized and timed whole (``make mask-synth``), and the
 management unit is also laid out as a unit, as in release 1.4.
 
-The round unit went through the router on the final RTL
-(``make pnr-onu PNR_ONU_UNITS=mask_round``, on 3 threads of a shared
-machine), and its routed netlist was proved equal to its RTL:
+The round unit went through the router on the RTL of release 1.6
+(``make pnr-onu``, on 2 threads of a shared machine), and its routed netlist
+was proved equal to its RTL:
 
 =================================  ==========================
 Figure                             Round unit
 =================================  ==========================
-cells after layout                 205,521 (2,327 hold buffers)
-core area                          49,066 um2
-WC setup, worst                    +265.73 ps
-WC hold, worst                     +14.81 ps
-BC setup, worst                    +1,003.89 ps
-BC hold, worst                     +10.29 ps
+cells after layout                 206,375 (3,711 hold buffers)
+core area                          49,150 um2
+WC setup, worst                    +241.06 ps
+WC hold, worst                     +8.44 ps
+BC setup, worst                    +1,013.91 ps
+BC hold, worst                     +10.48 ps
 unrouted nets, DRC violations      0, 0
-layout, floorplan to final report  821 s
+layout, floorplan to final report  1,241 s
 =================================  ==========================
 
-Before the repair, 917 inputs to registers missed hold at BC by up to
-8.93 ps, all of them repaired. The layout check passed, and the cone check
+Before the repair, 1,208 inputs to registers missed hold at BC by up to
+17.71 ps, all of them repaired. The layout check passed, and the cone check
 holds on the routed netlist as well (``make cone-layout``).

@@ -599,15 +599,20 @@ a copy with the bound at 256 fails at step 258. The unit testbench binds the
 same check into the unit.
 
 The mutant table holds 78 one-line faults, each with the test that must
-catch it. Thirteen were drawn for release 1.5: ten from the lines that
-masking and seeding added (the cubic layer, the masked round, the generator,
-the SEED registers and the not seeded result), two for the AES pipeline and
-one more for ``top_onu_errors``, which had lost their rows in release 1.4.
-The last run killed 76 rows and waived two equivalent mutants: m35, which
-``make mutant-proofs`` proves with eqy outside CI (not rerun for this
-release, its line unchanged), and m88, which sets bit 0 of both ``xtime``
-results that every MixColumns byte XORs, so they cancel (its eqy proof in
-``dv/mutants/m88.eqy``). The m35 proof is sequential, because the two
+catch it. In release 1.6 the AES round functions moved into the package,
+the row state of the session-key store was rewritten, and the switch and
+keystream schedulers' compares were restructured for timing. m75 and m61
+left with their lines and were drawn again from the new lines of their
+files as m95 and m96. m80 and m88 followed their lines into
+``lve_pkg.sv``, and ten other rows moved to new line numbers. The last
+run killed 76 rows and waived two equivalent mutants: m35, which ``make
+mutant-proofs`` proves with eqy outside CI, and m88, which sets bit 0 of
+every ``xtime`` result. Each byte of the unmasked MixColumns XORs two of
+them, so the bits cancel (``dv/mutants/m88.eqy``). The masked MixColumns
+takes one for each byte of each share, and the four bits cancel when the
+shares are recombined (``dv/mutants/m88_mask.eqy``, which proves the
+masked round's recombined state and key, valid and tag equal with the
+S-boxes as black boxes). The m35 proof is sequential, because the two
 designs agree only in states reachable from reset.
 
 Four rows cover the masked datapaths, which had none. m91 comes from the
@@ -860,9 +865,10 @@ eq-layout`` reruns it on a netlist that is already there. A netlist is
 proved whole, with its macros compared at their pins. The proof starts from
 a reset of two cycles and does not look for glitches on the clock and reset
 nets, whose netlist form must be plain buffers and the reset synchronizer.
-Where the reference holds an x, the recipe takes it as a don't-care. The
-reference of the layout build holds one constant x, the unreachable default
-of 16 two-way selects (doc/microarchitecture.rst, Layout).
+The recipe fails before the proof when the reference holds an x, because
+a don't-care there would let any netlist value pass. The RTL is written so
+that no reference of any build holds one (doc/microarchitecture.rst,
+Layout).
 
 ``make gate`` runs two simulations of a netlist from X, with the kit's cell
 models and no delays (``GATE_NETLIST`` selects the routed netlist):
