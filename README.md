@@ -202,7 +202,7 @@ round functions and VERSION.
 | Scrub pass at full load | within the specification's bound, 258 (max(N, 7) + 80) cycles | every port's passes within the bound at intervals 16 and 1, with all 16 port-directions at line rate; release 1.5 (CI) | `make test-top-ecc_scrub_rate`, default, simulator (CI) |
 | Key derive, time from the CMD write to done | within 60 cycles more than a key load of the same slot | 52 cycles more (60 against 8), the same with the fragment path idle and at full load; release 1.4's figure, and the test, which requires the bound, passes in this release's CI | `make test-top-mc_timing`, default, simulator |
 | MIC generate and check, time from the CMD write to done | 200 cycles for 48 bytes, 3,400 for 2,048 bytes | 164 cycles for 48 bytes, 2,914 for 2,048 bytes, the same idle and at full load; the unit alone 95 + 22 ceil(n / 16) cycles; release 1.4's figures, and the test, which requires the bounds, passes in this release's CI | `make test-top-mc_timing`, default, simulator; `make test-mc` |
-| Clock, slow corner (ASAP7 RVT, SS), synthesis | 533 MHz (1.876 ns) | release 1.5, met by every build with the synthesis estimate of the layout: default 81 ps, 1,321,484 cells, 333,570 registers, 117 macros; onu (masked) 41 ps, 2,198,830 cells, 79,594 registers, 3 macros (release 1.4: 193,029 cells); 25g 29 ps, 832,151 cells, 196,804 registers, 71 macros; layout 64 ps, 385,518 cells, 92,300 registers, 30 macros; smoke 33 ps, 200,695 cells, 47,959 registers, 17 macros; smoke_masked 38 ps, 2,209,705 cells, 80,029 registers, 17 macros, on the RTL just before the masked core's recombination gate (one flop and the gates before its XOR tree). The latest paths of both masked builds are in a masked round's stage B | `make synth` with `SYNTH_TOP` as above, each build |
+| Clock, slow corner (ASAP7 RVT, SS), synthesis | 533 MHz (1.876 ns) | release 1.6, met by every build with the synthesis estimate of the layout: default 105 ps, 1,332,790 cells, 334,293 registers, 117 macros; onu (masked) 28 ps, 2,202,455 cells, 79,601 registers, 3 macros; 25g 152 ps, 841,414 cells, 197,187 registers, 71 macros; layout 119 ps, 389,823 cells, 92,591 registers, 30 macros; smoke 60 ps, 201,682 cells, 47,961 registers, 17 macros; smoke_masked 40 ps, 2,205,146 cells, 80,032 registers, 17 macros. The latest paths of both masked builds are in a masked round's stage B. On the commit before the last two timing changes the default build missed by 3 ps (a path from the switch scheduler's write-back register through its forwarding select, 36 levels), and after the first change the 25G build missed by 25 ps (the keystream scheduler's head pointer to its pending count); the final RTL meets on all six | `make synth` with `SYNTH_TOP` as above, each build |
 | Masked units, synthesis alone at 533 MHz | two stages a round at 533 MHz; cells and random bits reported | met: masked S-box +18 ps, masked round +13 ps, masked pipeline +68 ps, masked core +5 ps, generator +371 ps, ONU management unit +23 ps. Cells (registers): masked S-box 9,064 (125) against 165 (16) unmasked; masked round 197,185 (3,735) against 5,350 (846); masked pipeline 1,889,550 (23,914) against 45,244 (5,962); masked core 137,587 (4,596); generator 57,115 (12,779); ONU management unit 145,504 (6,205). Random bits: 1,248 a cycle (768 entry masks, 480 refresh, 24 per S-box layer); release 1.6 | `make mask-synth`, `make mask-figures`, unit tops in `syn/units` |
 | Unmasked pipeline unit with the share functions kept as boundaries, and with the round functions moved into the package | netlist unchanged | byte-identical netlist with and without the keep setting, and before and after the round functions moved: 45,244 cells, 5,962 registers, the same as releases 1.3 to 1.5; release 1.6 | `make mask-unchanged`, layout unit top |
 | Cone check of the synthesized masked units | no output share's cone reaches its own input share; the recombination's cone holds only the last round's state shares; no cone starts at both a key input and a block input | holds: S-box unit 32 + 32 layer registers, round unit 640 layer-1, 512 stage B state and 512 stage B key share registers, pipeline 128 output bits each starting at exactly the four share registers of round 9; entry rule on 24,150 endpoints of the pipeline and 9,382 of the core, 128 key and 128 block bits seen in each, none together; the routed round unit of the ONU layout holds too. The copy with a share function given its missing share fails in the S-box and round units, and the copy with the key added to the block before the split (the entry of release 1.5) fails the entry rule in the pipeline and the core, with 128 endpoints each; release 1.6 | `make cone`, `make cone-bug`, `make cone-layout` |
@@ -350,11 +350,17 @@ Each line is a miss, a part not yet built or a weakness we know of.
   have equal shares 1 to 3, which a second-order probe pair could combine.
   Out of reset the masks are known until software seeds the generator, and
   the self-test runs under them on public vectors.
-- The masked round's stage B has little margin. The synthesis estimate
-  meets 533 MHz with 58 ps, but the same path timed with ideal clocks and
-  wires (`make mask-stages`) misses by 12 ps, 33 levels against 27 in stage
-  A. The linear steps after layer 2 can move behind the register if a layout
-  misses there.
+- The masked round's stage B has little margin. On this release's RTL the
+  synthesis estimate meets 533 MHz with 13 ps in the round unit, 5 ps in the
+  masked core unit and 28 ps in the ONU build (`make mask-synth`, `make
+  synth`), against 58 ps for the round unit in release 1.5, and a release
+  1.5 timing of the same path with ideal clocks and wires (`make
+  mask-stages`, not rerun) missed by 12 ps. The linear steps after layer 2
+  can move behind the register if a layout misses there.
+- The synthesis estimate of a whole build moves by up to about 100 ps with
+  changes in other units: the last two timing changes took the default build
+  from -3 to +105 ps, and the first of them took the 25G build from +70 to
+  -25 ps on a path whose RTL had not changed.
 
 ## Repository
 
