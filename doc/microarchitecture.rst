@@ -2122,6 +2122,11 @@ key register belong to share s. Two kinds of rule are checked:
   pass.
 - only: every start of the cone is a source register, and all four shares
   are reached.
+- entry: no endpoint of the pipeline or core unit (a register's data or
+  asynchronous pin, or an output port) has both a key input bit and a block
+  input bit among its starts. Every net reaches an endpoint, so no net
+  carries the block XOR the key. The rule fails unless each of the 128 key
+  bits and 128 block bits starts some cone.
 
 ================  ==================================  ==================================  =====
 Rule              Registers checked                   Source registers                    Kind
@@ -2133,6 +2138,8 @@ layer2_state      ``state_b_q`` (stage B)             ``layer_q`` of every S-box
 layer2_key        ``key_b_q`` (stage B)               ``layer_q`` of every S-box          apart
 recombine         first output register of            ``state_b_q`` of round 9            only
                   ``lve_mask_pipe``
+entry             every endpoint of the pipeline      ``in_key_i`` and ``in_block_i``     entry
+                  and core units                      (``key_i``, ``block_i``)
 ================  ==================================  ==================================  =====
 
 For layer 1 the whole input share s is forbidden, not only the byte of the
@@ -2143,15 +2150,16 @@ fails ``make cone``, and so does an unparsed line, a cone with no start, a
 rule that found no registers or another count than expected, a missing
 report or an error in the run.
 
-``make cone-bug`` copies the RTL into the build folder and gives share 0 of
-``lve_mask_cube`` its missing share (share 1 XOR share 0 in place of share
-1), a one-line edit of the copy. It passes only if the check finds a
-violation on the netlist of that copy, in the S-box unit and in the round
-unit.
+``make cone-bug`` makes two copies of the RTL in the build folder, each by
+one sed expression. The first gives share 0 of ``lve_mask_cube`` its
+missing share (share 1 XOR share 0 in place of share 1) and must fail the
+layer rules in the S-box and round units. The second adds the key to the
+block before the split in the pipeline and the core, the entry of release
+1.5, and must fail the entry rule in both units.
 
-Every rule holds on the netlists of the RTL as it stands (``make cone``, 1 min 11 s
-with the synthesis of the S-box and round units), and ``make cone-bug``
-finds the test bug in both units (54 s):
+Every rule holds on the netlists of the RTL of release 1.6 (``make cone``,
+1 min 13 s with the netlists of ``make mask-synth`` in place), and ``make
+cone-bug`` finds both test bugs:
 
 ==============  ===============  ==========  ============================  ==========================
 Unit            Rule             Registers   Result                        With the test bug
@@ -2161,8 +2169,12 @@ S-box unit      layer2           32          holds                         8 reg
 round unit      layer1           640         holds                         160 (share 0 of every S-box)
 round unit      layer2_state     512         holds                         128 (share 0)
 round unit      layer2_key       512         holds                         128 (share 0)
-pipeline unit   recombine        128         holds, 4 starts each, one     not run
+pipeline unit   recombine        128         holds, 4 starts each, one     holds (entry copy)
                                              per share
+pipeline unit   entry            24,150      holds, 128 endpoints see key  128 endpoints see both
+                                 endpoints   bits and 128 block bits       (entry copy)
+core unit       entry            9,382       holds, 128 and 128            128 endpoints see both
+                                 endpoints                                 (entry copy)
 ==============  ===============  ==========  ============================  ==========================
 
 A cone of layer 1 in the round starts at the three other input shares of
@@ -2183,23 +2195,31 @@ generator's output register, so both stages are timed from register to
 register as in the pipeline.
 
 Every masked unit, and the ONU's management unit with its masked core,
-meets 533 MHz at the slow corner (``make mask-synth``):
+meets 533 MHz at the slow corner (``make mask-synth``, release 1.6):
 
 ========================  ==========  ===============================================================
 Unit                      Slack (ps)  Latest path (start to end)
 ========================  ==========  ===============================================================
-``lve_unit_mask_sbox``    +52         ``in_share_q[21]`` to ``u_sbox.layer_q[6]`` (layer 1)
-``lve_unit_mask_round``   +58         ``g_sbox[5].u_sbox.layer_q[10]`` to ``state_b_q[371]`` (stage B)
-``lve_unit_mask_pipe``    +58         ``g_round[3].g_sbox[17].u_sbox.layer_q[3]`` to
-                                      ``g_round[3].state_b_q[141]`` (stage B)
+``lve_unit_mask_sbox``    +18         ``u_sbox.layer_q[8]`` to ``out_share_q[19]`` (layer 2)
+``lve_unit_mask_round``   +13         ``g_sbox[13].u_sbox.layer_q[24]`` to ``state_b_q[297]`` (stage B)
+``lve_unit_mask_pipe``    +68         ``g_round[5].g_sbox[3].u_sbox.layer_q[3]`` to
+                                      ``g_round[5].state_b_q[385]`` (stage B)
+``lve_unit_mask_core``    +5          ``u_round.g_sbox[0].u_sbox.layer_q[21]`` to
+                                      ``u_round.state_b_q[108]`` (stage B)
 ``lve_unit_rng``          +371        ``swap_q`` to ``warm_count_q[4]``
-``lve_unit_mc`` (ONU)     +26         ``u_core.first_q`` to
-                                      ``u_core.g_datapath.u_round.g_sbox[16].u_sbox.layer_q[21]``
+``lve_unit_mc`` (ONU)     +23         ``u_core...g_sbox[11].u_sbox.layer_q[18]`` to
+                                      ``u_core...u_round.state_b_q[47]`` (stage B)
 ========================  ==========  ===============================================================
+
+Release 1.5's figures were +52 (S-box), +58 (round and pipeline) and +26
+(management unit). The entry's extra XOR level sits in stage A of the
+first round, and every latest path is in stage B, so the lower figures are
+the synthesis of an otherwise equal stage B.
 
 The two stages of the round are close to each other, and stage B is the
 deeper one. Timed with ideal clocks and wires by fan-out alone
-(``make mask-stages``), which reads lower than the estimate above:
+(``make mask-stages``, on release 1.5's RTL and not rerun), which reads
+lower than the estimate above:
 
 =============  =======  ===============  ======  =================================================
 Unit           Stage    Slack (ps)       Levels  Worst path
@@ -2228,24 +2248,27 @@ too.
 ======================  =========  =========  ==========  =============================================
 Unit                    Cells      Registers  Area (um2)  Registers of the block alone
 ======================  =========  =========  ==========  =============================================
-masked S-box            9,060      125        1,110       64 (32 layer, 32 output share)
+masked S-box            9,064      125        897         64 (32 layer, 32 output share)
 unmasked S-box          165        16         22          8 (output)
-masked round            196,637    3,735      24,329      2,209
+masked round            197,185    3,735      19,679      2,209
 unmasked round          5,350      846        760         568
-masked pipeline         1,917,881  23,914     237,052     22,664
+masked pipeline         1,889,550  23,914     199,572     22,664
 unmasked pipeline       45,244     5,962      6,453       5,960
+masked core             137,587    4,596      16,105      not counted
 generator               57,115     12,779     9,657       12,777
-ONU management unit     143,556    6,197      17,888      6,195
+ONU management unit     145,504    6,205      18,049      6,203
 ======================  =========  =========  ==========  =============================================
 
-- The eight share modules of one S-box hold 8,584 cells, about 1,070 each,
+The rows are release 1.6's (``make mask-synth`` on its RTL).
+
+- The eight share modules of one S-box held 8,584 cells in release 1.5, about 1,070 each,
   so a masked S-box is some 8,900 cells against 150 for the unmasked one.
 - A masked round is 37 times the cells of an unmasked round and a masked
   pipeline 42 times.
 - The generator gives 1,248 bits a cycle (``MASK_RAND_W``): 384 of key
   masks, 384 of state masks and 480 refresh bits.
-- Synthesis of the masked pipeline took 8 min 47 s on 4 threads of a loaded
-  machine, with a peak of 4.9 GB. A first run was killed by the machine's
+- Synthesis of the masked pipeline took 7 min 10 s on 4 threads of a loaded
+  machine in release 1.6, with a peak of 6.4 GB. A first run was killed by the machine's
   memory limit while other jobs ran, so the pipeline should be synthesized
   when the machine has some 6 GB free.
 

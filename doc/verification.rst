@@ -121,7 +121,10 @@ bursts            US fragments outside their burst window, of another ONU or   b
                   the broadcast port ID, in truncated, overlapping and over-
                   long bursts, with the burst class flagged in one half and
                   dropped in the other. The model's US counters must match
-                  the framer's own count of every class.
+                  the framer's own count of every class. Every kind of
+                  burst must be seen, and one confirmed frame of every US
+                  port in each half opens with a fragment before its first
+                  burst mark, so every seed and tool reaches that kind.
 ecc_flips         single and double flips in both halves of unicast and        both
                   broadcast rows, by the backdoor and by ECC_INJECT, under
                   random traffic, with the key class flagged in one round and
@@ -514,10 +517,16 @@ average of about 18. We kept Verilator's default optimization level for the
 unit tests. At ``-O0`` the largest file compiled in 88 s instead of 141 s,
 but a seed ran 44 s instead of 6 s.
 
-``.ci/run`` on a clean clone with an empty HOME took 1,171 s for release
+``.ci/run`` on a clean clone with an empty HOME took 1,167 s for release
+1.6 on an idle machine of 8 cores, the first idle measurement since release
+1.2: ``make ci`` 1,162 s, test 1,161 s (240 results), coverage 1,162 s,
+link 519 s, formal 478 s, lint 267 s, mutants 71 s and elab 44 s, side by
+side, and the packages' install the rest. ``make ci`` on an earlier commit
+of this release, at a load average of about 30 from layouts and syntheses,
+took 3,827 s. It took 1,171 s for release
 1.5 while a layout and a synthesis shared the machine: test 1,168 s (240
 results), coverage 1,159 s, formal 445 s, link 513 s, lint 239 s, mutants
-54 s and elab 37 s, side by side. Its time on an idle machine was not measured. ``make ci`` runs its
+54 s and elab 37 s, side by side. ``make ci`` runs its
 seven steps side by side. Release 1.4 took 1,694 s while layout, synthesis
 and gate-level runs shared the machine at a load average of about 15 to 30.
 The masked builds add little: each masked S-box term is one table lookup in
@@ -825,21 +834,28 @@ copy must leak in both runs.
 =========  ========  ==========================  ==========================
 copy       unit      largest |t|, seed 1         largest |t|, seed 2
 =========  ========  ==========================  ==========================
-clean      pipeline  4.81 (3 points past 4.5)    4.08
+clean      pipeline  4.81 (2 points past 4.5)    4.13
 clean      core      4.14                        4.25
 entry      pipeline  318.6 (130 points past)     319.5 (130 past)
-entry      core      1,794 (132 past)            1,786 (133 past)
-refresh    pipeline  6.58 (9 past)               6.28 (11 past)
-refresh    core      13.5 (13 past)              14.2 (16 past)
+entry      core      318.6 (128 past)            318.7 (129 past)
+refresh    pipeline  6.19 (8 past)               6.76 (4 past)
+refresh    core      13.6 (12 past)              13.4 (17 past)
 =========  ========  ==========================  ==========================
 
-No point of the clean RTL leaks. The three points of the pipeline's first
-run stayed below 4.5 in the second. The entry copy leaks from the input
-share registers on. The refresh copy leaks on output shares 2 and 3 of the
-S-box of state byte 0 in the first round, whose input is zero in the fixed
-class, with a smaller margin than the entry copy. Both targets took about
-nine and a half minutes side by side on the shared machine at a load of
-about 20 to 32, so they stay outside CI. The statistics' self-check
+The rows are release 1.6's, on the masked entry that splits the block and
+the key apart. No point of the clean RTL leaks. The two points of the
+pipeline's first run stayed below 4.5 in the second. The entry copy leaks
+from the input share registers on, in the pipeline and the core alike,
+because share 0 of the state now holds the block itself. With the old
+entry the core's share 0 held the block XOR the key, and its |t| reached
+1,794. The refresh copy leaks on output share 3 of the S-box of state
+byte 0 in the first round, whose input is zero in the fixed class, with a
+smaller margin than the entry copy: 2 points of the pipeline and 11 of the
+core leak in both runs. The runs took 20 s to 70 s each on a quiet machine
+and about nine minutes at a load of 20 to 32, so both targets stay outside
+CI. The leakage test probes registers and S-box outputs, so it cannot see
+the block XOR the key on a wire ahead of the input registers. The cone
+check's entry rule covers that. The statistics' self-check
 (``test-leak_self``) runs in CI.
 
 Proofs of the masked S-box

@@ -93,7 +93,9 @@ the configuration struct turns it on for any build.
 - Key derivation and message integrity, in every build: a management
   crypto unit beside the register block with a session-key store (one key
   per unicast ONU context, 1,024 in the default build, with the key store's
-  code, poisoning and a background scrub), a 2,048-byte message buffer and
+  code, poisoning and a background scrub, and a read of a zero row after
+  every key read, so no key stays on a macro's outputs), a 2,048-byte
+  message buffer and
   an iterative AES-128 core built from the pipelines' round logic. Commands
   load a session key, derive a data key into slot A or B (performing exactly
   a key load of the slot), and generate or check a 4- or 8-byte AES-CMAC MIC
@@ -165,16 +167,16 @@ The tools that run each step, with their versions, are listed in
 | `make pnr-whole` | the same for the whole layout build (outside CI) |
 | `make pnr-onu`, `make pnr-25g` | every unit of the ONU or 25G build, the same way (outside CI); `PNR_ONU_UNITS=...` and `PNR_25G_UNITS=...` pick units |
 | `make eq-layout`, `make gate` | the equivalence check of an existing layout netlist, and its gate-level runs from X (outside CI) |
+| `make eq-hier` | the layout build synthesized with seven units kept as modules and proved equal to its RTL in parts, the top's logic with the units as black boxes and then each unit open (outside CI) |
 | `make ecc_long` | the key store flip test for twelve rounds at two more seeds, in Verilator on the default build (outside CI) |
 | `make bounds` | the merge search and the 25G admission model at their documented settings, failing on any bound passed (outside CI) |
 | `make test-mask_complete_bug` | the non-completeness test on a copy of the RTL in which one share function takes its missing share, which must fail (in `make test`) |
 | `make test-mc-k2fault`, `make test-top-merge_reach`, `make test-25g-merge_reach` | the unit testbench of the management crypto unit on a copy of the RTL with a deliberate K2 fault, which must fail the self-test (in `make test`); merge_worst with the stated merge waits required to be reached (outside CI, fails today, see known issues) |
 
-A clean clone with an empty HOME passed `.ci/run` in 19 minutes 31 seconds
-on 8 cores while a layout and a synthesis shared the machine (`test`: 240
-passed, 0 failed; 173 coverage data files merged; `make link`: 5 passed;
-`make mutants`: 74 rows). Its time on an idle machine was not measured for
-this release.
+A clean clone with an empty HOME passed `.ci/run` in 19 minutes 27 seconds
+on an idle machine of 8 cores (`make ci` 1,162 s; `test`: 240 passed, 0
+failed; 173 coverage data files merged; `make link`: 5 passed; `make
+mutants`: 78 rows; `make formal`: 16 jobs).
 
 ## Measured results
 
@@ -211,14 +213,13 @@ round functions and VERSION.
 | Layout at 533 MHz, whole layout build | reported | release 1.6 (the commit before the timing changes of port control and the scheduler, proved equal at those units): met, every net routed, no router DRC violation, setup slack 208.29 ps at WC, hold slack 9.80 ps at BC, 4,249 hold buffers in 418,171 cells, 30 macros, layout check passed | `make pnr-whole`, layout |
 | Equivalence of the routed netlists | proved | release 1.6: every routed unit netlist of the three builds proved equal to its RTL (26 units), and the routed port control and scheduler netlists of the commit before also to the final RTL, with no x in any reference (the recipe fails on one). The whole build's routed netlist is not proved: the flat proof gave no answer in its 3,600 s budget. The layout build synthesized with its units kept as modules was proved in parts (the top's logic with the units boxed, then each unit open), 2,012 s | `make pnr`, `make pnr-onu`, `make pnr-25g`, `make eq-layout`, `make eq-hier` |
 | Gate level, from X | one top-level test passes; control outputs known after reset | release 1.6 (the commit before the timing changes, as the whole layout): the synthesized and routed netlists of the whole layout build passed the random test of `test-top-layout` (63,142 checks each) and every control output was known after reset (9,363 checks each) | `make gate`, layout |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover bin | lines 98.2 % (3,094 of 3,151), branches 92.5 % (23,009 of 24,875); 248 of 248 cover bins hit, 9 more marked unreachable with a reason; 26 of 26 cover properties of the RTL hit; release 1.5, with the masked units, the generator and the seeding bins. The table functions of the share module, which run only at elaboration, are kept out of coverage. The 25G build's data leaves out the AES pipeline, which is the same RTL in every build | `make coverage`, unit tests and smoke, smoke_masked, layout, onu and 25g in Verilator |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover bin | lines 98.2 % (3,115 of 3,172), branches 92.0 % (23,001 of 25,005); 248 of 248 cover bins hit, 9 more marked unreachable with a reason; 26 of 26 cover properties of the RTL hit; release 1.6. The table functions of the share module, which run only at elaboration, are kept out of coverage. The 25G build's data leaves out the AES pipeline, which is the same RTL in every build | `make coverage`, unit tests and smoke, smoke_masked, layout, onu and 25g in Verilator |
 | Mutants | every one killed, at most two waived | 76 of 78 killed; m35 and m88 waived as equivalent, each by its eqy proofs (m88, a fault of the shared `aes_xtime`, on the unmasked round and, at the recombined shares, on the masked round); rows m91 to m96 drawn in this release from the masked pipeline, the masked core branch, the session-key store and the keystream scheduler, all killed; release 1.6 | `make mutants`, `make mutant-proofs` |
-| Formal proofs | pass | 16 of 16 jobs proved in `make formal`: the 14 of release 1.4 and the self-test and buffer-clear bound out of reset with the unmasked and the masked core (k-induction, k = 2). The proofs of the masked S-box and its layers (`make formal-mask`) end undecided (see known issues) | `make formal` |
-| Link test, OLT and ONU back to back | every payload back unchanged or counted once as the model predicts; no keystream block repeats; derived keys and MICs agree at both ends | release 1.5, masked ONU against unmasked OLT, the ONU seeded before its first key command: 2 seeds pass in Verilator and in the simulator, with both ends' unicast keys derived from one session key (no data key written at either end), traffic through a switch onto a derived key, a MIC made at one end checked ok at the other and a flipped message bit refused there; the deliberate direction-bit bug on a copy of the RTL is caught | `make link`, smoke and onu |
-| Murphi models | no error within 5 minutes | not rerun for this release; an earlier release's run: 5 runs, no error, the longest 3.3 minutes (5.7 million states) | `make model` |
+| Formal proofs | pass | 16 of 16 jobs proved in `make formal`, release 1.6. The proofs of the masked S-box and its layers (`make formal-mask`) end undecided and were not run again (see known issues) | `make formal` |
+| Link test, OLT and ONU back to back | every payload back unchanged or counted once as the model predicts; no keystream block repeats; derived keys and MICs agree at both ends | release 1.6, masked ONU against unmasked OLT, the ONU seeded before its first key command: 2 seeds pass in Verilator and in the simulator, with both ends' unicast keys derived from one session key (no data key written at either end), traffic through a switch onto a derived key, a MIC made at one end checked ok at the other and a flipped message bit refused there; the deliberate direction-bit bug on a copy of the RTL is caught | `make link`, smoke and onu |
+| Murphi models | no error within 5 minutes | 5 runs, no error, the longest 96 s (5.7 million states), run for this release on an idle machine; the models are unchanged | `make model` |
 
-The Murphi models model the OLT's 10G roles only. The second opinion of the
-simulator on the 10G long runs was not rerun for this release.
+The Murphi models model the OLT's 10G roles only.
 
 ## Known issues
 
@@ -269,8 +270,6 @@ Each line is a miss, a part not yet built or a weakness we know of.
   interface cannot reach that case.
 - The injection mask of a key load is written twice, in the key store and
   in the session-key store.
-- CI's time was measured only on a loaded machine for this release (see
-  doc/verification.rst), not on an idle one.
 - The transmit backlog of the 25G build (48 blocks for its 4 ports) rests on
   a cycle model of the keystream path (`dv/unit/ks_sched/admission.c`, `make
   bounds`) and on the simulations, not on a closed proof
