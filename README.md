@@ -246,10 +246,6 @@ Each line is a miss, a part not yet built or a weakness we know of.
   every forwarding source, the keystream scheduler's slack formed before the
   head select). Those two units' routed netlists of that commit were proved
   equal to the final RTL, in each build, and laid out again on it.
-- The long runs (load, recovery and latency of every build, and the
-  simulator's second opinion) ran on the commit before the keystream
-  scheduler's slack change, whose equality with the final RTL rests on the
-  scheduler's unit netlists proved equal to both.
 - No mutant row comes from `lve_mc_unit`, because no operator of the
   table's fixed list applies to its port selects. m93, a fault that keeps
   the masked core's input registers loaded after the round took them,
