@@ -184,11 +184,17 @@ Targets are the requirements'. Each figure names the make target and the
 build that measured it (default: 8 ports and 4 pipelines, layout: 2 and 2,
 smoke: 1 and 1, all OLT with 8-byte beats; smoke_masked: the smoke build
 masked; onu: the ONU build, masked; 25g: 4 ports and 5 pipelines with
-16-byte beats). A row says which release's RTL it ran on. Every figure of
-this release was measured on its final RTL, which differs from release 1.5
-in the masked entry, the masked round's clear flag, the session-key store's
-zero row, the FIFO, scheduler and session-key store selects, the shared
-round functions and VERSION.
+16-byte beats). A row says which release's RTL it ran on. The RTL of this
+release differs from release 1.5 in the masked entry, the masked round's
+clear flag, the session-key store's zero row, the FIFO, scheduler and
+session-key store selects, the shared round functions, two timing changes
+in the switch and keystream schedulers, and VERSION. Every figure was
+measured on the final RTL, except where a row names the commit before the
+two timing changes (the layouts of the other units and of the whole build,
+and the gate-level runs). Those two changes touch port control and the
+scheduler only, whose routed netlists of that commit were proved equal to
+the final RTL. The masked units' synthesis, the cone check and the leakage
+test ran on that commit too, whose masked RTL is the final one.
 
 | figure | target | measured | make target, build |
 | --- | --- | --- | --- |
