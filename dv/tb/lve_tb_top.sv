@@ -5,6 +5,8 @@ module lve_tb_top;
   import lve_tb_tests_pkg::*;
   import lve_tb_mc_pkg::*;
   import lve_tb_seed_pkg::*;
+  import lve_tb_stream_pkg::*;
+  import lve_tb_command_pkg::*;
 
 `ifdef LVE_CFG_SMOKE
   localparam lve_cfg_t CFG = LVE_CFG_SMOKE;
@@ -347,6 +349,8 @@ module lve_tb_top;
     test = lve_test_factory(name, env);
     if (test == null) test = lve_mc_test_factory(name, env);
     if (test == null) test = lve_seed_test_factory(name, env);
+    if (test == null) test = lve_stream_test_factory(name, env);
+    if (test == null) test = lve_command_test_factory(name, env);
     if (test == null) $fatal(1, "unknown test %s", name);
     if ($value$plusargs("CYCLES=%d", cycles)) test.cycles = cycles;
     void'($value$plusargs("TRACE=%d", env.scoreboard.trace_pd));
