@@ -237,6 +237,8 @@ Rate contract and backpressure
   ring breaks the contract. If it is the first beat of a fragment, the
   fragment is dropped (class contract). Otherwise the fragment is cut there
   with a null terminator (class contract) and its remaining beats are dropped.
+  The beats that the intake drops after such a cut are counted under class
+  contract, whatever the fragment's own class.
 * A receive mark that finds no room, or arrives before the engine is ready,
   is discarded. Marks are never counted.
 
@@ -244,7 +246,8 @@ Frames and bursts
 -----------------
 
 Each port-direction tracks its frames from its own marks. The frame length in
-bytes is a register per direction, sampled at each frame mark, from 8 to
+bytes is a register per direction, sampled at each frame mark (524,280 before
+the first), from 8 to
 524,280 and a multiple of 8. A frame of that length holds a 125 us frame at
 25 Gb/s (390,625 bytes).
 
@@ -267,7 +270,8 @@ that the previous confirmed sequence expects next. For a frame mark with count
 A fragment is a frame error when no frame mark has been seen since reset, when
 its frame is unconfirmed, or when its fcnt_low differs from the low four bits
 of ``cur``. Frame-error fragments touch neither switch state nor high-water
-marks. Each direction's confirmed count can go down after a restart.
+marks. Each direction's confirmed count can go down after a restart. Frame
+counts step modulo 2^48, so a mark of 0 follows 2^48 - 1.
 
 The framer sends a frame mark on both directions in every frame, with or
 without a burst. On US, in both roles, a burst mark opens a burst window ``[offset, offset + length)``. The
@@ -424,7 +428,9 @@ because the counter block carries no port or ONU field.
 
 Each context holds, per direction, its active slot, and one switch record:
 the target slot, the switch frame ``F``, the end of the receive grace window
-``E = F + grace`` (grace is the GRACE register at the announcement), and one
+``E = F + grace`` modulo 2^48 (grace is the GRACE register at the
+announcement, and a switch whose ``F + grace`` passes 2^48 - 1 therefore has
+no receive grace window), and one
 taken bit per direction. Out of reset and after zeroize, both active slots are
 A and there is no switch record.
 
@@ -797,8 +803,9 @@ key derive             60 cycles more than a key load of the same slot
 MIC, ``n`` bytes       ``120 + 24 * ceil(n / 16)`` cycles: 192 for 48 bytes,
                        3,192 for 2,048 bytes
 zeroize                when the port's key sweep has ended and its session
-                       rows have been overwritten, which takes at most
-                       ``ONUs + 8`` cycles after the CMD write
+                       rows have been overwritten, at most the sweep length
+                       plus 8 cycles after the CMD write (264 cycles, 10 in
+                       the ONU build)
 =====================  ====================================================
 
 These hold with the fragment path idle or at full load, because the unit
@@ -924,7 +931,8 @@ APB4 with 12-bit byte addresses, 32-bit data and no wait states (PREADY is
 high except in reset). Accesses are to whole words. An access to an unmapped
 address, a write to a read-only register, a write with PSTRB other than
 ``1111``, and a CMD write while a command is busy end with PSLVERR and have no
-effect. Reads of write-only registers return zero. The C header
+effect. Reads of write-only registers return zero. Bits that a register's row
+does not name read 0 and ignore writes. The C header
 ``include/lve_regs.h`` gives the same map.
 
 ======  ===============  ====  =======================================================================
@@ -942,7 +950,7 @@ offset  name             type  fields
                                [2:0] read 0 and ignore writes
 0x018   GRACE            RW    [7:0] receive grace window in frames, reset 1
 0x01C   RX_POLICY        RW    [7:1] receive, per class 1 to 7: 1 drops, 0 flags and passes; other
-                               bits read 0
+                               bits read 0; reset 0
 0x020   IRQ_STATUS       W1C   [11:1] a fragment was counted in class 1 to 11, [12] self-test failed,
                                [13] command done, [14] a key or session-key read was corrected,
                                [15] a key slot or session-key row was poisoned, [16] MIC mismatch
@@ -960,7 +968,9 @@ offset  name             type  fields
 0x060   SNAP             WO    any write copies the cycle counter and pipeline counters at once
 0x064   SNAP_CYCLES_LO   RO    cycles since reset [31:0]
 0x068   SNAP_CYCLES_HI   RO    [15:0] cycles [47:32]
-0x070   PIPE_LO(i)       RO    at 0x070 + 8i, i from 0 to 4: blocks issued to pipeline i [31:0]
+0x070   PIPE_LO(i)       RO    at 0x070 + 8i, i from 0 to 4: blocks issued to pipeline i [31:0];
+                               blocks of a cut fragment after the cut may or may not be issued
+                               and counted
 0x074   PIPE_HI(i)       RO    at 0x074 + 8i: [15:0] blocks [47:32]
 0x0A0   CNT_SEL          RW    [3:0] class, [7:4] port-direction (2 x port + dir); a write copies
                                both counters at once
@@ -968,7 +978,9 @@ offset  name             type  fields
 0x0A8   CNT_FRAGS_HI     RO    [15:0] fragments [47:32]
 0x0AC   CNT_BYTES_LO     RO    bytes [31:0]
 0x0B0   CNT_BYTES_HI     RO    [15:0] bytes [47:32]
-0x0C0   ECC_CTRL         RW    [0] scrub enable, reset 1; [31:16] scrub interval in cycles, reset 1024
+0x0C0   ECC_CTRL         RW    [0] scrub enable, reset 1; [31:16] scrub interval in cycles, reset 1024;
+                               a new interval applies from the next scrub read or visit on, and a
+                               spacing that has already started keeps the old interval
 0x0C4   ECC_INJECT       RW    [7:0] position A, [15:8] position B, [16] flip A, [17] flip B,
                                [26:24] port, [28] session-key store, [31] armed, reset 0
 0x100   ECC_CORR(p)      RO    at 0x100 + 16p: corrected count of port p, saturating, reset 0
@@ -1037,7 +1049,10 @@ sent, including those of flagged and cut fragments. Each other class counts
 its fragments and the bytes dropped under it. So every input byte is either
 sent once or counted once, and the input bytes of a port-direction equal the
 sum of its byte counters. IRQ_STATUS bit ``c`` is set when a fragment or a
-byte is counted in class ``c``.
+byte is counted in class ``c``. A CNT_SEL write shows a fragment's counts, and
+IRQ_STATUS its class bit, from 8 cycles after its last beat leaves the receive
+output or the transmit read stage, and bytes that the intake drops from 8
+cycles after their beat is accepted.
 
 Commands
 ~~~~~~~~
@@ -1052,7 +1067,8 @@ opcode  command     arguments
 1       insert      port ID, ONU, broadcast, encrypt
 2       delete      port ID
 3       modify      port ID, ONU, broadcast, encrypt
-4       read        port ID; the result goes to CMD_READ
+4       read        port ID; the result goes to CMD_READ, and after result
+                    missing only CMD_READ[10], which is 0, is defined
 5       key load    ONU or broadcast, slot, KEY0 to KEY3
 6       announce    ONU or broadcast, target slot, switch frame
 7       zeroize     the port; done when its clearing sweep ends and its session
@@ -1064,7 +1080,7 @@ opcode  command     arguments
                     MIC1
 ======  ==========  ===========================================================
 
-A port above CONFIG.ports or an unknown opcode gives result bad argument, and
+A port at or above CONFIG.ports or an unknown opcode gives result bad argument, and
 so does, in the ONU build, a command that names a unicast ONU other than 0.
 The broadcast context keeps its own address, the broadcast bit.
 
@@ -1077,7 +1093,7 @@ result  name           meaning
 3       missing        delete, modify or read of an absent port ID
 4       in use         key load into a valid slot that a direction has active
 5       pending        key load into the target of a switch not taken in both directions
-6       grace          key load into the old slot while the grace window is open
+6       grace          key load into the old slot, valid or not, while the grace window is open
 7       zeroizing      key load or announce while the port's keys are being cleared
 8       past           F is not above a direction's confirmed frame count
 9       active         the target is an active slot
@@ -1093,7 +1109,9 @@ result  name           meaning
 19      not seeded     key load, session-key load or derive before the generator is seeded
 ======  =============  =================================================================
 
-A key load is judged in the order not seeded, zeroizing, in use, pending, grace. An
+A key load is judged in the order not seeded, bad argument, zeroizing, in use,
+pending, grace (bad argument for unwritten key registers or an absent port is
+given at the CMD write). An
 announcement is judged in the order zeroizing, past, half, grace, active,
 empty, stale. Both first take due switches as described under keys. The
 grace window counts as open when the receive switch is taken and
