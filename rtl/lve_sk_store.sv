@@ -411,10 +411,6 @@ module lve_sk_store
   int unsigned age_q;
   logic [ROWS-1:0] zeroed_q;
   logic zeroize_accepted_q;
-  int unsigned since_pass_q;
-  logic steady_q;  // no request and no setting change since the last pass
-  logic passed_q;
-  logic [SCRUB_INTERVAL_W-1:0] period_q;
   logic zero_write;
   logic [ROWS-1:0] port_rows;
   logic [MC_PORT_W-1:0] port_q;
@@ -434,10 +430,6 @@ module lve_sk_store
       age_q              <= 0;
       zeroed_q           <= '0;
       zeroize_accepted_q <= 1'b0;
-      since_pass_q       <= 0;
-      steady_q           <= 1'b0;
-      passed_q           <= 1'b0;
-      period_q           <= '0;
     end else begin
       if (accept) begin
         pending_q <= 1'b1;
@@ -454,17 +446,63 @@ module lve_sk_store
         zeroed_q[row_q] <= 1'b1;
       end
       zeroize_accepted_q <= accept && req_op_i == SK_OP_ZEROIZE;
-      period_q <= period;
+    end
+  end
+
+  // Scrub spacing
+  // Each spacing takes the period of the visit that starts it, so a setting
+  // change is judged at the visits and not at the pass pulse, which comes
+  // PASS_DELAY cycles after the visit that ends the pass.
+  logic scrub_blocked;  // a command or a pause may delay the next visit
+  logic last_visit;
+  logic spacing_steady_q;
+  int unsigned since_visit_q;
+  logic [SCRUB_INTERVAL_W-1:0] visit_period_q;
+  logic pass_steady_q;  // one period at every visit and nothing blocked since the pass began
+  logic [SCRUB_INTERVAL_W-1:0] pass_period_q;
+  logic ended_steady_q;  // verdict of the last ended pass, held for its pulse
+  logic [SCRUB_INTERVAL_W-1:0] ended_period_q;
+  int unsigned since_pass_q;
+
+  assign scrub_blocked = req_valid_i || (state_q != IDLE && !scrub_q) || !scrub_cfg_i.enable
+      || scrub_hold_i;
+  assign last_visit = visit && scrub_row_q == LAST_ROW;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spacing_steady_q <= 1'b0;
+      since_visit_q    <= 0;
+      visit_period_q   <= '0;
+      pass_steady_q    <= 1'b0;
+      pass_period_q    <= '0;
+      ended_steady_q   <= 1'b0;
+      ended_period_q   <= '0;
+      since_pass_q     <= 0;
+    end else begin
+      if (visit) begin
+        spacing_steady_q <= 1'b1;
+        since_visit_q    <= 1;
+        visit_period_q   <= period;
+      end else begin
+        since_visit_q <= since_visit_q + 1;
+        if (scrub_blocked) begin
+          spacing_steady_q <= 1'b0;
+        end
+      end
+
+      if (last_visit) begin
+        ended_steady_q <= pass_steady_q;
+        ended_period_q <= pass_period_q;
+        pass_steady_q  <= 1'b1;
+        pass_period_q  <= period;
+      end else if (scrub_blocked || (visit && period != pass_period_q)) begin
+        pass_steady_q <= 1'b0;
+      end
+
       if (scrub_pass_o) begin
         since_pass_q <= 1;
-        passed_q     <= 1'b1;
-        steady_q     <= 1'b1;
       end else begin
         since_pass_q <= since_pass_q + 1;
-      end
-      if (req_valid_i || (state_q != IDLE && !scrub_q) || !scrub_cfg_i.enable || scrub_hold_i
-          || period != period_q) begin
-        steady_q <= 1'b0;
       end
     end
   end
@@ -569,9 +607,13 @@ module lve_sk_store
     rsp_valid_o && op_q == SK_OP_ZEROIZE |-> zeroed_q == port_rows);
 
   // Scrub pass period
+  visit_interval_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    visit && spacing_steady_q |-> since_visit_q == 32'(visit_period_q));
+
   pass_period_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    scrub_pass_o && passed_q && steady_q |-> since_pass_q == ROWS * 32'(period_q));
+    scrub_pass_o && ended_steady_q |-> since_pass_q == ROWS * 32'(ended_period_q));
 
   visit_spacing_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) visit |-> wait_q == '0);

@@ -1311,6 +1311,125 @@ module tb_lve_mc_bench
     end
   endtask
 
+  // SCRUB INTERVAL CHANGES
+  // A spacing that started before a change keeps the old interval, so the
+  // passes after a change are whole passes of the old interval, at most one
+  // mixed pass and then passes of the new one. The number of old spacings
+  // bounds the delay from a pass's last visit to its pulse, and the bounds of
+  // every trial must overlap.
+  localparam int INTERVAL_PASSES = 5;
+  localparam int MAX_PASS_DELAY = 64;
+
+  int pass_delay_low;
+  int pass_delay_high;
+
+  function automatic int spacing(int interval);
+    return interval < 4 ? 4 : interval;
+  endfunction
+
+  function automatic int random_interval();
+    int high = 2048 / ROWS;
+    if (high < 11 || $urandom_range(3) != 0) return $urandom_range(10);
+    return $urandom_range(high, 11);
+  endfunction
+
+  // Change the interval in cycle `at`, and check the passes after the one in cycle `first`.
+  task automatic interval_trial(int first, int at, int interval, string what);
+    int old_spacing = spacing(int'(scrub_cfg.interval));
+    int new_spacing = spacing(interval);
+    int lengths[$];
+    int old_counts[INTERVAL_PASSES];
+    int old_total = 0;
+    int previous = first;
+    int seen = pass_count;
+    bit ok = 1'b1;
+    string found = "";
+
+    // Passes before the change count as passes of the old interval.
+    while (cycle < at) begin
+      @(negedge clk);
+      if (pass_count != seen) begin
+        seen = pass_count;
+        lengths.push_back(last_pass - previous);
+        previous = last_pass;
+      end
+    end
+    scrub_cfg.interval = SCRUB_INTERVAL_W'(interval);
+    while (lengths.size() < INTERVAL_PASSES) begin
+      @(negedge clk);
+      if (pass_count != seen) begin
+        seen = pass_count;
+        lengths.push_back(last_pass - previous);
+        previous = last_pass;
+      end else if (cycle - previous > 2 * ROWS * (old_spacing + new_spacing) + 100) begin
+        fail($sformatf("%s: no scrub pass within %0d cycles", what, cycle - previous));
+        finish_run();
+      end
+    end
+
+    // Old spacings in each pass
+    foreach (old_counts[index]) begin
+      automatic int extra = lengths[index] - ROWS * new_spacing;
+      found = {found, $sformatf(" %0d", lengths[index])};
+      if (old_spacing == new_spacing) begin
+        old_counts[index] = 0;
+        ok &= extra == 0;
+      end else begin
+        old_counts[index] = extra / (old_spacing - new_spacing);
+        ok &= extra % (old_spacing - new_spacing) == 0 && old_counts[index] >= 0
+            && old_counts[index] <= ROWS;
+        ok &= index == 0 || old_counts[index] == 0 || old_counts[index-1] == ROWS;
+      end
+      old_total += old_counts[index];
+    end
+    ok &= old_counts[INTERVAL_PASSES-1] == 0;
+    check(ok, $sformatf(
+          "%s: spacing %0d to %0d in cycle %0d, %0d cycles after a pass, passes of%s cycles",
+          what, old_spacing, new_spacing, at, at - first, found));
+
+    // Delay from the last visit of a pass to its pulse
+    if (ok && old_spacing != new_spacing) begin
+      check(old_total > 0, $sformatf(
+            "%s: the spacing in progress in cycle %0d took the new interval", what, at));
+      if (old_total > 0) begin
+        automatic int low = first + (old_total - 1) * old_spacing - at + 1;
+        automatic int high = first + old_total * old_spacing - at;
+        if (low > pass_delay_low) pass_delay_low = low;
+        if (high < pass_delay_high) pass_delay_high = high;
+        check(pass_delay_low <= pass_delay_high, $sformatf(
+              "%s: spacing %0d to %0d in cycle %0d needs a pass delay of %0d to %0d cycles",
+              what, old_spacing, new_spacing, at, low, high));
+      end
+    end
+  endtask
+
+  task automatic test_scrub_interval();
+    pass_delay_low = 0;
+    pass_delay_high = MAX_PASS_DELAY;
+    stop_scrub();
+    load($urandom_range(ROWS - 1));
+    set_scrub(1'b1, 4);
+    wait_passes(2);
+
+    // Around the end of a pass, from the shortest spacing
+    for (int offset = -3; offset <= 3; offset++) begin
+      automatic int interval = offset % 2 == 0 ? 1024 / ROWS : random_interval();
+      interval_trial(last_pass, last_pass + $urandom_range(pass_period(), 1), 4,
+                     "back to the shortest spacing");
+      interval_trial(last_pass, last_pass + pass_period() + offset, interval, $sformatf(
+                     "%0d cycles from a pass", offset));
+    end
+
+    // At random moments
+    for (int trial = 0; trial < 16; trial++) begin
+      interval_trial(last_pass, last_pass + $urandom_range(2 * pass_period(), 1),
+                     random_interval(), $sformatf("random change %0d", trial));
+    end
+    $display("scrub interval changes: pass delay %0d to %0d cycles", pass_delay_low,
+             pass_delay_high);
+    check_events("scrub interval changes");
+  endtask
+
   // A zeroize aborting a MIC command at several points
   task automatic mic_abort(int row, lve_mc_op_e op, int length, int point);
     lve_mc_req_t request = make_request(op, row);
@@ -1501,6 +1620,7 @@ module tb_lve_mc_bench
     test_backdoor_rows();
     test_read_port();
     test_scrub_step();
+    test_scrub_interval();
     test_abort();
     test_reset();
     finish_run();
