@@ -667,7 +667,8 @@ uncorrectable. A poisoned row is not read again.
 A scrub step is atomic with respect to commands. A CMD write that arrives
 during a step is accepted as usual and the command starts when the step has
 ended, at most 4 cycles later, so a write-back always lands before the
-command reads or writes the row. With no command in between, a pass takes
+command reads or writes the row. With no command and no change of
+ECC_CTRL.interval in between, a pass takes
 exactly ``R * max(N, 4)`` cycles for ``R`` rows, and a test may rely on each
 row having been visited within two passes.
 
