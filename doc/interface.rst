@@ -321,7 +321,8 @@ and beats of ``b`` bytes, the last beat must be beat ``ceil(length / b) - 1``
 with TLAST and the matching TKEEP, and every earlier beat must have TKEEP all
 ones and no TLAST.
 A fragment with a header or descriptor error is taken as received, up to its
-TLAST.
+TLAST. Such a fragment may carry at most 524,280 bytes (the longest frame),
+and the byte counters count its bytes exactly up to that bound.
 
 * TLAST early: that beat is the fragment's last output beat, with TLAST and
   class length.

@@ -60,6 +60,11 @@ module lve_combine #(
   localparam logic [FIFO_PTR_W-1:0] FIFO_LAST = FIFO_PTR_W'(FIFO_DEPTH - 1);
   localparam logic [RING_PTR_W-1:0] RING_LAST = RING_PTR_W'(RING_DEPTH - 1);
 
+  // Fragment byte sums hold the longest frame
+  if (MAX_FRAME_LEN >= 2 ** FRAG_BYTES_W) begin : g_bad_bytes
+    $error("lve_combine: MAX_FRAME_LEN does not fit FRAG_BYTES_W");
+  end
+
   logic tready;
   logic unused_inputs;
 
@@ -345,37 +350,39 @@ module lve_combine #(
   assign record = record_t'(record_bits);
 
   // Fragment in progress
-  logic        [      REC_W-1:0] frag_record_q;
-  lve_action_e                   frag_action_q;
-  lve_err_e                      frag_class_q;
-  logic        [DESC_HEAD_W-1:0] frag_desc_q;
-  logic                          frag_discard_q;
-  logic        [      LEN_W-1:0] sent_q;
-  logic        [      LEN_W-1:0] dropped_q;
+  logic        [       REC_W-1:0] frag_record_q;
+  lve_action_e                    frag_action_q;
+  lve_err_e                       frag_class_q;
+  logic        [ DESC_HEAD_W-1:0] frag_desc_q;
+  logic                           frag_discard_q;
+  logic        [FRAG_BYTES_W-1:0] sent_q;
+  logic        [FRAG_BYTES_W-1:0] dropped_q;
 
-  logic                          fragment;
-  logic                          opens;
-  lve_action_e                   action;
-  lve_err_e                      class_now;
-  lve_err_e                      class_next;
-  logic        [DESC_HEAD_W-1:0] desc_head;
-  logic                          discarding;
-  logic        [      LEN_W-1:0] sent_before;
-  logic        [      LEN_W-1:0] dropped_before;
-  logic        [      LEN_W-1:0] sent_next;
-  logic        [      LEN_W-1:0] dropped_next;
-  logic        [      LEN_W-1:0] kept_bytes;
-  logic                          ending;
-  logic                          block_start;
-  logic                          hit;
-  logic                          miss;
-  logic                          emit;
-  logic                          emit_null;
-  logic                          emit_data;
-  logic        [  PAYLOAD_W-1:0] ks_bytes;
-  logic        [  PAYLOAD_W-1:0] ks_lanes;
-  logic        [  PAYLOAD_W-1:0] keep_mask;
-  lve_desc_t                     desc_out;
+  logic                           fragment;
+  logic                           opens;
+  lve_action_e                    action;
+  lve_err_e                       class_now;
+  lve_err_e                       class_next;
+  logic        [ DESC_HEAD_W-1:0] desc_head;
+  logic                           discarding;
+  logic        [FRAG_BYTES_W-1:0] sent_before;
+  logic        [FRAG_BYTES_W-1:0] dropped_before;
+  logic        [FRAG_BYTES_W-1:0] sent_after;
+  logic        [FRAG_BYTES_W-1:0] dropped_after;
+  logic        [FRAG_BYTES_W-1:0] sent_next;
+  logic        [FRAG_BYTES_W-1:0] dropped_next;
+  logic        [FRAG_BYTES_W-1:0] kept_bytes;
+  logic                           ending;
+  logic                           block_start;
+  logic                           hit;
+  logic                           miss;
+  logic                           emit;
+  logic                           emit_null;
+  logic                           emit_data;
+  logic        [   PAYLOAD_W-1:0] ks_bytes;
+  logic        [   PAYLOAD_W-1:0] ks_lanes;
+  logic        [   PAYLOAD_W-1:0] keep_mask;
+  lve_desc_t                      desc_out;
 
   assign fragment       = !beat.mark;
   assign opens          = fragment && beat.first;
@@ -386,7 +393,7 @@ module lve_combine #(
   assign sent_before    = opens ? '0 : sent_q;
   assign dropped_before = opens ? '0 : dropped_q;
   assign ending         = beat.last || beat.len_err || beat.contract;
-  assign kept_bytes     = LEN_W'($countones(beat.keep[LANES-1:0]));
+  assign kept_bytes     = FRAG_BYTES_W'($countones(beat.keep[LANES-1:0]));
 
   assign block_start    = fragment && (action == ACT_CRYPT) && !beat.odd && !beat.contract;
   assign hit            = head_arrived;
@@ -439,8 +446,14 @@ module lve_combine #(
   end
 
   assign emit = !fragment || emit_null || emit_data;
-  assign sent_next = sent_before + (emit_data ? kept_bytes : '0);
-  assign dropped_next = dropped_before + (emit_data ? '0 : kept_bytes);
+
+  // Both sums are formed first and emit_data only selects, because it comes
+  // late from the record and ring reads.
+  assign sent_after = sent_before + kept_bytes;
+  assign dropped_after = dropped_before + kept_bytes;
+  assign sent_next = emit_data ? sent_after : sent_before;
+  assign dropped_next = emit_data ? dropped_before : dropped_after;
+
   assign frag_end = s1_advance && fragment && ending;
   assign frag_owner = RECORD_PTR_W'(beat.record);
   assign consume = s1_advance && block_start;

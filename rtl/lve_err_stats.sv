@@ -27,8 +27,8 @@ module lve_err_stats
   // otherwise. Class none has its own adders.
   localparam int unsigned LANES = 2;
   localparam int unsigned FRAG_INC_W = 2;
-  localparam int unsigned LANE_BYTE_W = LEN_W + 1;
-  localparam int unsigned NONE_BYTE_W = LEN_W + 2;
+  localparam int unsigned LANE_BYTE_W = FRAG_BYTES_W + 1;
+  localparam int unsigned NONE_BYTE_W = FRAG_BYTES_W + 2;
 
   // EVENTS TO LANES
   logic [NUM_CLASSES-1:1] sel_d          [NPD] [LANES];

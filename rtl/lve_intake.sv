@@ -292,7 +292,7 @@ module lve_intake
     tick_d.block      = in_packet_q ? BLOCKS_W'(index_q >> 1) : '0;
     tick_d.stamp      = stamp_i;
 
-    stat_d.drop_bytes = beat_bytes;
+    stat_d.drop_bytes = FRAG_BYTES_W'(beat_bytes);
 
     if (accept) begin
       if (!in_packet_q) begin

@@ -109,6 +109,7 @@ package lve_pkg;
   localparam int unsigned LEN_W = 14;  // payload bytes, 1 to 16,383
   localparam int unsigned OFFSET_W = 19;  // byte offset within the frame, a field of TUSER
   localparam int unsigned FRAME_LEN_W = 20;  // frame positions, also offset + length
+  localparam int unsigned FRAG_BYTES_W = FRAME_LEN_W;  // bytes of a fragment, to MAX_FRAME_LEN
   localparam int unsigned FCNT_W = 48;
   localparam int unsigned FCNT_LOW_W = 4;
   localparam int unsigned ONU_W = 7;
@@ -706,10 +707,10 @@ package lve_pkg;
   // Per port-direction and class: fragments and bytes. Bytes of ERR_NONE count
   // every payload byte sent; bytes of any other class count bytes dropped.
   typedef struct packed {
-    lve_err_e         cls;
-    logic             frag;        // count one fragment in cls
-    logic [LEN_W-1:0] sent_bytes;  // added to bytes of ERR_NONE
-    logic [LEN_W-1:0] drop_bytes;  // added to bytes of cls
+    lve_err_e                cls;
+    logic                    frag;        // count one fragment in cls
+    logic [FRAG_BYTES_W-1:0] sent_bytes;  // added to bytes of ERR_NONE
+    logic [FRAG_BYTES_W-1:0] drop_bytes;  // added to bytes of cls
   } lve_stat_ev_t;
 
   // COUNTER BLOCK

@@ -42,6 +42,22 @@ module lve_combine_check #(
   // delivered a fixed time after its beat.
   localparam int STEADY_FIRST = PACKETS / 10;
   localparam int STEADY_LAST = PACKETS / 10 + 60;
+  // One packet of each long_kind_e takes 16,384 bytes or more, with every
+  // block delivered in time. A transmit unit sends them after the stall
+  // window, because a stall would keep the output behind for all their beats.
+  localparam int LONG_KINDS = 4;
+  // A descriptor of the longest length with a full last beat takes this many
+  // bytes, and a fragment taken up to its TLAST takes up to LONG_MAX.
+  localparam int LONG_CUT = 16384;
+  localparam int LONG_MIN = 16800;
+  localparam int LONG_MAX = 33600;
+
+  typedef enum int {
+    LONG_CUT_SENT,
+    LONG_CUT_DROPPED,
+    LONG_HEADER_DROPPED,
+    LONG_DESC_FLAGGED
+  } long_kind_e;
 
   typedef struct packed {
     logic [31:0]       due;
@@ -57,6 +73,15 @@ module lve_combine_check #(
     logic [127:0]      block;
     bit                discard;
   } delivery_t;
+
+  // Byte counts are kept whole here, so a count that the event cannot carry
+  // shows as a mismatch.
+  typedef struct {
+    lve_err_e cls;
+    int       sent;
+    int       dropped;
+    int       taken;    // input bytes of a long fragment, -1 for others
+  } event_t;
 
   // DUT
   logic                        beat_valid;
@@ -113,7 +138,7 @@ module lve_combine_check #(
   // MODEL STATE
   lve_beat_t     planned        [$];
   expected_t     outputs        [$];
-  lve_stat_ev_t  stats          [$];
+  event_t        stats          [$];
   lve_decision_t decisions      [$];
   int            decision_at    [$];
   delivery_t     deliveries     [int];
@@ -137,6 +162,10 @@ module lve_combine_check #(
   bit            last_widths    [int];
   int            run;
   int            longest_run;
+  bit            long_frag;
+  int            long_started;
+  int            long_taken;
+  int            long_checked;
 
   function automatic bit exact(int due);
     return !TRANSMIT || !(due inside {[HOLD_START : HOLD_STOP + SETTLE],
@@ -213,6 +242,81 @@ module lve_combine_check #(
   bit                    frag_cut;
   logic          [127:0] current_block;
 
+  function automatic bit long_due();
+    return long_started < LONG_KINDS
+        && (TRANSMIT ? cycle >= STALL_STOP + SETTLE : packets >= PACKETS / 2);
+  endfunction
+
+  // Length faults at the longest descriptor (TLAST on time with a full last
+  // beat), and fragments with a header or descriptor error taken as received
+  // up to their TLAST.
+  task automatic new_long_packet(long_kind_e kind);
+    int        length;
+    int        beats;
+    lve_desc_t desc;
+
+    length = (kind inside {LONG_CUT_SENT, LONG_CUT_DROPPED}) ?
+        LONG_CUT : $urandom_range(LONG_MAX, LONG_MIN);
+    beats = (length + LANES - 1) / LANES;
+
+    desc = lve_desc_t'({$urandom(), $urandom()});
+    desc.pad = '0;
+    desc.err = 1'b0;
+    desc.err_class = ERR_NONE;
+    desc.hdr_err = (kind == LONG_HEADER_DROPPED);
+    if (kind inside {LONG_CUT_SENT, LONG_CUT_DROPPED}) desc.length = LEN_W'(LONG_CUT - 1);
+
+    frag_decision = '0;
+    frag_decision.record = REC_W'(next_record);
+    frag_decision.desc = desc;
+    frag_decision.key = {$urandom(), $urandom(), $urandom(), $urandom()};
+    frag_decision.fcnt = {$urandom(), $urandom()};
+    frag_decision.index0 = CB_INDEX_W'($urandom());
+    case (kind)
+      LONG_CUT_SENT: begin
+        frag_decision.action = ACT_CRYPT;
+        frag_decision.err = ERR_NONE;
+      end
+      LONG_CUT_DROPPED: begin
+        frag_decision.action = ACT_DROP;
+        frag_decision.err = ERR_FRAME;
+      end
+      LONG_HEADER_DROPPED: begin
+        frag_decision.action = ACT_DROP;
+        frag_decision.err = ERR_HEADER;
+      end
+      default: begin
+        frag_decision.action = TRANSMIT ? ACT_DROP : ACT_CLEAR;
+        frag_decision.err = ERR_DESC;
+      end
+    endcase
+    next_record = (next_record + 1) % RECORDS;
+    record_credits--;
+    frag_class = frag_decision.err;
+    frag_sent = 0;
+    frag_dropped = 0;
+    frag_cut = 1'b0;
+    long_frag = 1'b1;
+    long_taken = length;
+    kind_counts[kind.name()]++;
+
+    for (int index = 0; index < beats; index++) begin
+      lve_beat_t input_beat;
+      input_beat = '0;
+      input_beat.data = random_payload();
+      input_beat.keep = (index == beats - 1 && length % LANES != 0) ?
+          low_mask(length % LANES) : low_mask(LANES);
+      input_beat.first = (index == 0);
+      input_beat.record = REC_W'(frag_decision.record);
+      input_beat.odd = HALF_BLOCKS && index % 2 == 1;
+      if (index == beats - 1) begin
+        input_beat.last = 1'b1;
+        input_beat.len_err = (kind inside {LONG_CUT_SENT, LONG_CUT_DROPPED});
+      end
+      planned.push_back(input_beat);
+    end
+  endtask
+
   task automatic new_packet();
     int        length;
     int        beats;
@@ -223,6 +327,12 @@ module lve_combine_check #(
     lve_desc_t desc;
 
     steady = packets >= STEADY_FIRST && packets < STEADY_LAST && cycle < HOLD_START - 4 * INSIDE;
+    long_frag = 1'b0;
+    if (long_due()) begin
+      new_long_packet(long_kind_e'(long_started));
+      long_started++;
+      return;
+    end
     if (!steady && $urandom_range(99) < 10) begin
       lve_beat_t mark;
       mark = '0;
@@ -352,8 +462,8 @@ module lve_combine_check #(
       next_slot = (next_slot + 1) % RING_DEPTH;
       ring_credits--;
       choice = exact(cycle) && exact(cycle + 2 * INSIDE) ? $urandom_range(99) : 99;
-      if (steady) choice = 99;
-      if (steady) begin
+      if (steady || long_frag) choice = 99;
+      if (steady || long_frag) begin
         // One block a cycle, each written in the cycle its beat is read
         at  = place(cycle + LAST_IN_TIME, cycle + LAST_IN_TIME, slot, 1'b0);
         hit = (at <= cycle + LAST_IN_TIME);
@@ -436,11 +546,11 @@ module lve_combine_check #(
     end
 
     if (ending) begin
-      lve_stat_ev_t event_expected;
+      event_t event_expected;
       event_expected.cls = frag_class;
-      event_expected.frag = 1'b1;
-      event_expected.sent_bytes = LEN_W'(frag_sent);
-      event_expected.drop_bytes = LEN_W'(frag_dropped);
+      event_expected.sent = frag_sent;
+      event_expected.dropped = frag_dropped;
+      event_expected.taken = long_frag ? long_taken : -1;
       stats.push_back(event_expected);
       kind_counts[frag_class.name()]++;
       if (frag_decision.err != ERR_NONE)
@@ -515,6 +625,10 @@ module lve_combine_check #(
     steady = 1'b0;
     run = 0;
     longest_run = 0;
+    long_frag = 1'b0;
+    long_started = 0;
+    long_taken = 0;
+    long_checked = 0;
 
     @(posedge rst_ni);
     forever begin
@@ -589,15 +703,30 @@ module lve_combine_check #(
         if (stats.size() == 0) begin
           fail("statistics event with none expected");
         end else begin
-          automatic lve_stat_ev_t expected = stats.pop_front();
-          if (stat !== expected) fail($sformatf("statistics %p, expected %p", stat, expected));
-          else checks_o++;
+          automatic event_t expected = stats.pop_front();
+          if (stat.cls !== expected.cls || stat.frag !== 1'b1
+              || longint'(stat.sent_bytes) != expected.sent
+              || longint'(stat.drop_bytes) != expected.dropped) begin
+            fail($sformatf("statistics %s frag %b sent %0d dropped %0d, expected %s %0d %0d",
+                           stat.cls.name(), stat.frag, stat.sent_bytes, stat.drop_bytes,
+                           expected.cls.name(), expected.sent, expected.dropped));
+          end else if (expected.taken >= 0
+                       && expected.sent + expected.dropped != expected.taken) begin
+            fail($sformatf("long fragment of %0d bytes expected as %0d sent and %0d dropped",
+                           expected.taken, expected.sent, expected.dropped));
+          end else begin
+            checks_o++;
+            if (expected.taken >= 0) long_checked++;
+          end
         end
       end
 
       // Inputs of this cycle
       beat_valid = 1'b0;
-      if (planned.size() == 0 && packets < PACKETS && record_credits > 0
+      // A long packet starts with no block pending, so none of its blocks
+      // is pushed late by another delivery.
+      if (planned.size() == 0 && record_credits > 0
+          && (long_due() ? deliveries.size() == 0 && discards.size() == 0 : packets < PACKETS)
           && (steady || $urandom_range(99) < 70)) begin
         new_packet();
         packets++;
@@ -632,8 +761,9 @@ module lve_combine_check #(
       run = (ks_valid && ring_free && fifo_pop) ? run + 1 : 0;
       if (run > longest_run) longest_run = run;
 
-      if (packets >= PACKETS && planned.size() == 0 && outputs.size() == 0 && stats.size() == 0
-          && deliveries.size() == 0 && discards.size() == 0) begin
+      if (packets >= PACKETS && long_started == LONG_KINDS && planned.size() == 0
+          && outputs.size() == 0 && stats.size() == 0 && deliveries.size() == 0
+          && discards.size() == 0) begin
         // Slots are freed in order, one a cycle, so a late block can hold
         // back a full ring until the end.
         repeat (RING_DEPTH + 8) begin
@@ -677,6 +807,9 @@ module lve_combine_check #(
       if (!last_widths.exists(bytes)) fail($sformatf("no last beat of %0d bytes", bytes));
     $display("%s longest run of a block a cycle: %0d cycles", NAME, longest_run);
     if (!kind_counts.exists("ERR_DEADLINE")) fail("no fragment missed a keystream deadline");
+    if (long_checked != LONG_KINDS)
+      fail($sformatf("%0d of %0d long fragments counted", long_checked, LONG_KINDS));
+    else checks_o++;
     if (!kind_counts.exists("dropped by decision")) fail("no faulty fragment was dropped");
     if (TRANSMIT == kind_counts.exists("flagged"))
       fail(TRANSMIT ? "a transmit fragment was flagged" : "no receive fragment was flagged");

@@ -15,12 +15,20 @@ module tb_lve_err_stats_bench
   localparam int PERIOD = 4;
   localparam int HISTORY = 16;  // cycles of events kept for the delayed checks
   localparam int MAX_LATENCY = 4;
-  localparam int MAX_LEN = (1 << LEN_W) - 1;
+  // Width of each byte field of an event, and its largest value
+  localparam int BYTES_W = ($bits(lve_stat_ev_t) - $bits(lve_err_e) - 1) / 2;
+  localparam int MAX_BYTES = (1 << BYTES_W) - 1;
   localparam int MAX_MESSAGES = 20;
 
   // Four maximal events a cycle on class none need this many cycles to carry
   // the byte counters past bit 32.
-  localparam int WIDE_CYCLES = 65600;
+  localparam int WIDE_CYCLES = int'((longint'(1) << 32) / (4 * MAX_BYTES)) + 100;
+
+  // Fragments of 16,384 bytes or more, up to the longest frame
+  localparam int LONG_CUT = 16384;
+  localparam int LONG_MIN = 16800;
+  localparam int LONG_MAX = 33600;
+  localparam int LONGEST = 524280;
 
   typedef enum int {
     PHASE_MIXED,
@@ -227,11 +235,11 @@ module tb_lve_err_stats_bench
   endtask
 
   // STIMULUS
-  function automatic logic [LEN_W-1:0] random_length(int zero_percent);
+  function automatic logic [BYTES_W-1:0] random_length(int zero_percent);
     int pick = $urandom_range(99);
     if (pick < zero_percent) return '0;
-    if (pick < zero_percent + 10) return LEN_W'(MAX_LEN);
-    return LEN_W'($urandom_range(MAX_LEN, 1));
+    if (pick < zero_percent + 10) return BYTES_W'(MAX_BYTES);
+    return BYTES_W'($urandom_range(MAX_BYTES, 1));
   endfunction
 
   function automatic lve_stat_ev_t random_event();
@@ -247,8 +255,8 @@ module tb_lve_err_stats_bench
     lve_stat_ev_t ev;
     ev.cls = ERR_NONE;
     ev.frag = 1'b1;
-    ev.sent_bytes = LEN_W'(MAX_LEN);
-    ev.drop_bytes = LEN_W'(MAX_LEN);
+    ev.sent_bytes = BYTES_W'(MAX_BYTES);
+    ev.drop_bytes = BYTES_W'(MAX_BYTES);
     return ev;
   endfunction
 
@@ -384,7 +392,7 @@ module tb_lve_err_stats_bench
     int pd;
 
     pd = $urandom_range(NPD - 1);
-    ev = '{cls: ERR_KEY, frag: 1'b1, sent_bytes: '0, drop_bytes: LEN_W'(5)};
+    ev = '{cls: ERR_KEY, frag: 1'b1, sent_bytes: '0, drop_bytes: BYTES_W'(5)};
     read_latency = -1;
     event_latency = -1;
     counted_latency = -1;
@@ -454,7 +462,12 @@ module tb_lve_err_stats_bench
   endfunction
 
   function automatic lve_stat_ev_t stat_event(lve_err_e cls, bit frag, int sent, int dropped);
-    stat_event = '{cls: cls, frag: frag, sent_bytes: LEN_W'(sent), drop_bytes: LEN_W'(dropped)};
+    stat_event = '{
+        cls: cls,
+        frag: frag,
+        sent_bytes: BYTES_W'(sent),
+        drop_bytes: BYTES_W'(dropped)
+    };
   endfunction
 
   function automatic void script_watch(int at, int pd, int cls);
@@ -474,6 +487,13 @@ module tb_lve_err_stats_bench
     script_intake_ev[at][pd] = first;
     script_combine_valid[at][pd] = 1'b1;
     script_combine_ev[at][pd] = second;
+    script_watch(at, pd, watch_cls);
+  endfunction
+
+  function automatic void script_combine(int pd, lve_stat_ev_t ev, int watch_cls);
+    int at = script_add();
+    script_combine_valid[at][pd] = 1'b1;
+    script_combine_ev[at][pd] = ev;
     script_watch(at, pd, watch_cls);
   endfunction
 
@@ -499,11 +519,14 @@ module tb_lve_err_stats_bench
   localparam int PD_APART = 4 * PD_STEP;
   localparam int PD_RUN = NPD - 1;
   localparam int PD_BESIDE = NPD - 2;
+  localparam int PD_LONG = NPD - 3;
 
   function automatic void build_same_cycle_cases();
     lve_err_e first_class;
     lve_err_e second_class;
     int at;
+    int header_dropped;
+    int desc_sent;
 
     script_length = 0;
     first_class   = lve_err_e'($urandom_range(NUM_CLASSES - 1, 1));
@@ -531,10 +554,25 @@ module tb_lve_err_stats_bench
     script_pair(PD_APART, stat_event(first_class, 1'b0, 0, 5),
                 stat_event(first_class, 1'b1, 0, 0), int'(first_class));
 
-    // A whole beat of the build's width dropped at intake beside the longest
-    // fragment dropped at combine, so that the class's sum passes LEN_W bits
+    // A whole beat of the build's width dropped at intake beside the largest
+    // count an event carries, so that the class's sum passes BYTES_W bits
     script_pair(PD_WIDE, stat_event(first_class, 1'b1, 0, CFG.beat_bytes),
-                stat_event(first_class, 1'b1, 0, MAX_LEN), int'(first_class));
+                stat_event(first_class, 1'b1, 0, MAX_BYTES), int'(first_class));
+
+    // Long fragments at combine: a length fault of 16,384 bytes sent, then
+    // the same fragment dropped as a frame error, a header error dropped and
+    // a descriptor error flagged, each taken up to its TLAST, and the
+    // longest frame dropped beside a beat and flagged
+    header_dropped = $urandom_range(LONG_MAX, LONG_MIN);
+    desc_sent = $urandom_range(LONG_MAX, LONG_MIN);
+    script_combine(PD_LONG, stat_event(ERR_LENGTH, 1'b1, LONG_CUT, 0), int'(ERR_NONE));
+    script_combine(PD_LONG, stat_event(ERR_FRAME, 1'b1, 0, LONG_CUT), int'(ERR_FRAME));
+    script_pair(PD_LONG, stat_event(ERR_LENGTH, 1'b0, 0, CFG.beat_bytes),
+                stat_event(ERR_HEADER, 1'b1, 0, header_dropped), int'(ERR_HEADER));
+    script_combine(PD_LONG, stat_event(ERR_DESC, 1'b1, desc_sent, 0), int'(ERR_NONE));
+    script_pair(PD_LONG, stat_event(ERR_DESC, 1'b0, 0, CFG.beat_bytes),
+                stat_event(ERR_DESC, 1'b1, 0, LONGEST), int'(ERR_DESC));
+    script_combine(PD_LONG, stat_event(ERR_HEADER, 1'b1, LONGEST, 0), int'(ERR_NONE));
 
     // The same counter in two cycles running, and a pair on another
     // port-direction in the second
@@ -563,8 +601,15 @@ module tb_lve_err_stats_bench
     script_expect_counter(PD_APART, int'(ERR_NONE), 0, 0, "fragment and bytes apart");
     script_expect_counter(PD_RUN, int'(first_class), 2, 7, "two cycles running");
     script_expect_counter(PD_BESIDE, int'(first_class), 2, 3, "pair beside them");
-    script_expect_counter(PD_WIDE, int'(first_class), 2, CFG.beat_bytes + MAX_LEN,
-                          "a beat beside the longest fragment");
+    script_expect_counter(PD_WIDE, int'(first_class), 2, CFG.beat_bytes + MAX_BYTES,
+                          "a beat beside the largest count");
+    script_expect_counter(PD_LONG, int'(ERR_NONE), 0, LONG_CUT + desc_sent + LONGEST,
+                          "long fragments");
+    script_expect_counter(PD_LONG, int'(ERR_LENGTH), 1, CFG.beat_bytes, "long fragments");
+    script_expect_counter(PD_LONG, int'(ERR_FRAME), 1, LONG_CUT, "long fragments");
+    script_expect_counter(PD_LONG, int'(ERR_HEADER), 2, header_dropped, "long fragments");
+    script_expect_counter(PD_LONG, int'(ERR_DESC), 2, LONGEST + CFG.beat_bytes,
+                          "long fragments");
   endfunction
 
   task automatic check_script_cycle(int at);
