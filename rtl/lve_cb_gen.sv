@@ -116,14 +116,14 @@ module lve_cb_gen #(
   );
 
   // PAIRING
-  // A decision leaves when the tick at the head belongs to another record,
-  // since ticks come in record order and a cut fragment never sends its
-  // remaining ticks. A fragment that the intake ended by its length rule
-  // (every one but a header or descriptor error) also lets it go at its last
-  // block by length. Without that, each unencrypted fragment would cost a
-  // cycle of its own, and a port that streams them at a beat a cycle would
-  // fall a cycle behind per fragment until the transmit backlog stopped it,
-  // further behind than block 0's slack.
+  // A decision leaves with its fragment's last tick, which the intake marks
+  // when the beat ends the fragment. With 8-byte beats that beat may be odd
+  // and send no tick, so a fragment that the intake bounds by its length
+  // (every one but a header or descriptor error) also ends at its last block
+  // by length. A fragment whose end sent no tick (such an odd beat, or a
+  // receive fragment cut for room) lets its decision go in a cycle of its
+  // own, once a tick of another record is at the head. The beats without a
+  // tick leave room for that cycle.
   logic              both_ready;
   logic              same_record;
   logic              take;
@@ -137,8 +137,8 @@ module lve_cb_gen #(
   assign stale       = both_ready && !same_record;
   assign request     = both_ready && same_record && (dec_head.action == ACT_CRYPT);
   assign take        = both_ready && same_record && (req_ready_i || dec_head.action != ACT_CRYPT);
-  assign last_block  = (dec_head.action == ACT_CRYPT || dec_head.bounded) &&
-      (tick_head.block == dec_head.last_block);
+  assign last_block  = tick_head.last || ((dec_head.action == ACT_CRYPT || dec_head.bounded) &&
+      (tick_head.block == dec_head.last_block));
 
   assign tick_pop    = take;
   assign dec_pop     = stale || (take && last_block);
@@ -196,7 +196,7 @@ module lve_cb_gen #(
   slot_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(slot_q) < RING_DEPTH);
 
-  // No tick of a fragment follows its last block by length.
+  // No tick of a fragment follows its last block.
   logic [REC_W-1:0] ended_record_q;
   logic ended_q;
 
@@ -215,6 +215,13 @@ module lve_cb_gen #(
   nothing_after_last_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ended_q && !tick_empty |-> tick_head.record != ended_record_q);
+
+  // A transmit beat of 16 bytes always ticks, so its fragment's end reaches
+  // the pairing and no decision waits for another record.
+  if (dir_is_tx(CFG.role, DIR) && CFG.beat_bytes == BLOCK_W / 8) begin : g_block_beats
+    every_end_ticked_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !stale);
+  end
 
   // Both roles put the line direction into the counter block, so that DS and
   // US never share a keystream block under one key.

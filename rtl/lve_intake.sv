@@ -291,6 +291,7 @@ module lve_intake
     tick_d.record     = record;
     tick_d.block      = in_packet_q ? BLOCKS_W'(index_q >> 1) : '0;
     tick_d.stamp      = stamp_i;
+    tick_d.last       = frag_last;
 
     stat_d.drop_bytes = FRAG_BYTES_W'(beat_bytes);
 
@@ -490,6 +491,15 @@ module lve_intake
     end
   end
 
+  // The tick takes the same end, after its register, which keeps the
+  // descriptor check out of the tick's input.
+  always_comb begin
+    tick_o = tick_q;
+    if (s1_as_received_q) begin
+      tick_o.last = s1_tlast_q;
+    end
+  end
+
   // FRAME TRACKER
   lve_frame_tracker #(
       .DIR(DIR)
@@ -571,7 +581,6 @@ module lve_intake
   assign op_valid_o   = op_valid_q;
   assign op_o         = op_q;
   assign tick_valid_o = tick_valid_q;
-  assign tick_o       = tick_q;
   assign stat_valid_o = stat_valid_q;
   assign stat_o       = stat_q;
 

@@ -487,6 +487,7 @@ package lve_pkg;
     logic [REC_W-1:0]    record;
     logic [BLOCKS_W-1:0] block;
     logic [STAMP_W-1:0]  stamp;    // input cycle of the block's first beat
+    logic                last;     // the beat ends its fragment
   } lve_tick_t;
 
   // KEYSTREAM

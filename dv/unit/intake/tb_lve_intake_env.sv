@@ -261,13 +261,14 @@ module tb_lve_intake_env
     exp_ops.push_back(e);
   endfunction
 
-  function automatic void expect_tick(int record, int block, logic [STAMP_W-1:0] at);
+  function automatic void expect_tick(int record, int block, logic [STAMP_W-1:0] at, bit ends);
     exp_tick_t e;
     e.earliest = cycle + 1;
     e.latest = cycle + 2;
     e.tick.record = REC_W'(record);
     e.tick.block = BLOCKS_W'(block);
     e.tick.stamp = at;
+    e.tick.last = ends;
     exp_ticks.push_back(e);
   endfunction
 
@@ -415,7 +416,7 @@ module tb_lve_intake_env
     m_fifo--;
     if (opens_block(m_index)) begin
       m_ring--;
-      expect_tick(m_record, m_index * LANES / 16, stamp);
+      expect_tick(m_record, m_index * LANES / 16, stamp, ends);
     end
     m_index++;
     m_in_packet  = !b.last;

@@ -11,12 +11,13 @@
 //        [transmit ports offering] [longest fragment] [receive pause percent, or
 //        -1 for bursts timed to transmit fragment starts] [merge waits, transmit
 //        and receive] [port cap, 0 for none] [ports] [pipelines] [unencrypted
-//        transmit fragments, percent] [their decision leaves in a cycle of its
-//        own, 0/1]
-// An unencrypted fragment's ticks are cancelled. Its decision leaves with
-// its last tick, or, with the last argument 1 (the pairing before the length
-// rule was applied to every bounded fragment), in a cycle of its own once the
-// next fragment's tick is at the head.
+//        transmit fragments, percent] [transmit fragments taken as received,
+//        percent] [their decision waits for the next record, 0/1]
+// An unencrypted fragment's ticks are cancelled. A fragment taken as
+// received (a header or descriptor error) is unencrypted too and has no end
+// by length. Every decision leaves with its fragment's last tick, or, for a
+// fragment taken as received and the last argument 1, in a cycle of its own
+// once the next fragment's tick is at the head.
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -38,6 +39,7 @@ typedef struct {
   int frag, left, planned, since_start, hold;  // input state
   int bucket;
   unsigned char clear[1 << 16];            // unencrypted fragment
+  unsigned char received[1 << 16];         // taken as received
   int stale, cancel;                       // decision pop pending, cancel out
 } pd_t;
 
@@ -66,7 +68,8 @@ int main(int argc, char **argv) {
   if (argc > 11) PORTS = atoi(argv[11]);
   if (argc > 12) PIPES = atoi(argv[12]);
   int clear_percent = argc > 13 ? atoi(argv[13]) : 0;
-  int clear_stale = argc > 14 ? atoi(argv[14]) : 0;
+  int received_percent = argc > 14 ? atoi(argv[14]) : 0;
+  int received_stale = argc > 15 ? atoi(argv[15]) : 0;
   NPD = 2 * PORTS;
   if (tx_ports > PORTS) tx_ports = PORTS;
   long misses = 0, discards = 0, tx_blocks = 0, rx_blocks = 0;
@@ -104,7 +107,9 @@ int main(int argc, char **argv) {
             t->left = (rnd() % 4 == 0) ? 1 + rnd() % 4 : 1 + rnd() % longest;
             t->since_start = 0;
             t->dec_at[t->frag] = c + 11 + WAIT_TX;
-            t->clear[t->frag] = (int)(rnd() % 100) < clear_percent;
+            int pick = (int)(rnd() % 100);
+            t->received[t->frag] = pick < received_percent;
+            t->clear[t->frag] = pick < received_percent + clear_percent;
             if (c > burst_at + 20) burst_at = c + (int)(rnd() % 12);
           }
           t->left--;
@@ -207,7 +212,7 @@ int main(int argc, char **argv) {
         if (q->clear[h.frag]) {
           q->thead++;
           q->cancel = 1;
-          q->stale = clear_stale && h.last;
+          q->stale = received_stale && q->received[h.frag] && h.last;
           continue;
         }
         if (!ready) continue;
@@ -250,6 +255,9 @@ int main(int argc, char **argv) {
     }
   }
   printf("ports %d, pipelines %d, port cap %d, peak port count %d\n", PORTS, PIPES, cap, peak_held);
+  if (clear_percent || received_percent)
+    printf("unencrypted transmit fragments %d %%, taken as received %d %%%s\n", clear_percent,
+           received_percent, received_stale ? ", waiting for the next record" : "");
   printf("backlog %d, receive %d, transmit ports %d, longest %d, waits %d %d: "
          "%ld transmit blocks, %ld misses, least slack %d; %ld receive blocks, %ld discards, "
          "least slack %d; peak backlog %d; least transmit share %.3f beats a cycle\n",

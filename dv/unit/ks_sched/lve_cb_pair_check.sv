@@ -24,11 +24,11 @@ module lve_cb_pair_check
   } fragment_t;
 
   typedef struct {
+    int fragment;
     int record;
     int block;
     int pushed;
     int stamp;
-    int extra;  // cycles the pairing may lose before this tick
     lve_action_e action;
   } tick_item_t;
 
@@ -67,16 +67,22 @@ module lve_cb_pair_check
   end
 
   // STIMULUS PLAN
-  // A beat a cycle, a packet start at most every two cycles. Most fragments
-  // are dropped or sent in clear, some encrypted, and a few are taken as
-  // received with a header or descriptor error and bring more ticks than
-  // their length gives.
+  // A beat a cycle, a packet start at most every two cycles, and the last
+  // tick of every fragment marked, as a transmit intake of 16-byte beats
+  // sends them. Most fragments are dropped or sent in clear, some encrypted,
+  // and some are taken as received with a header or descriptor error, whose
+  // length says nothing of their ticks. Every 100th fragment begins a run of
+  // twelve such two-beat fragments followed by an encrypted one.
+  localparam int RUN_PERIOD = 100;
+  localparam int RUN_ERRORS = 12;
+
   fragment_t plan[FRAGMENTS];
 
   function automatic void make_plan();
     int next = 4;
     for (int f = 0; f < FRAGMENTS; f++) begin
       int pick = $urandom_range(99);
+      int in_run = f % RUN_PERIOD;
       plan[f].record = f % (1 << REC_W);
       plan[f].blocks = $urandom_range(1, 12);
       plan[f].length = BLOCK_BYTES * (plan[f].blocks - 1) + $urandom_range(1, BLOCK_BYTES);
@@ -84,26 +90,35 @@ module lve_cb_pair_check
       if (pick < 40) plan[f].action = ACT_DROP;
       else if (pick < 70) plan[f].action = ACT_CLEAR;
       else plan[f].action = ACT_CRYPT;
-      if (pick >= 95) begin
+      if (pick >= 90) begin
         plan[f].action = ACT_DROP;
         plan[f].err = (pick % 2) ? ERR_HEADER : ERR_DESC;
-        plan[f].length = BLOCK_BYTES * $urandom_range(1, plan[f].blocks);
+        plan[f].length = $urandom_range(1, 16 * BLOCK_BYTES);
       end else if (pick < 3) begin
         plan[f].err = ERR_FRAME;
+      end
+      if (in_run < RUN_ERRORS) begin
+        plan[f].blocks = 2;
+        plan[f].length = 2 * BLOCK_BYTES;
+        plan[f].action = ACT_DROP;
+        plan[f].err = (f % 2) ? ERR_HEADER : ERR_DESC;
+      end else if (in_run == RUN_ERRORS) begin
+        plan[f].blocks = 4;
+        plan[f].length = 4 * BLOCK_BYTES;
+        plan[f].action = ACT_CRYPT;
+        plan[f].err = ERR_NONE;
       end
       plan[f].start = next;
       next += (plan[f].blocks < 2) ? 2 : plan[f].blocks;
     end
   endfunction
 
-  // The pairing must take a tick in the cycle after it is queued, less one
-  // cycle after each fragment taken as received, whose decision can leave
-  // only when the next fragment's tick is at the head.
+  // The pairing must take every tick in the cycle after it is queued.
   tick_item_t expected[$];
   int cycle;
   int errors;
   int checks;
-  int taken_last;
+  int run_checks;
 
   task automatic fail(string what);
     errors++;
@@ -120,8 +135,7 @@ module lve_cb_pair_check
       return;
     end
     head = expected.pop_front();
-    due  = head.pushed + 1 + head.extra;
-    if (taken_last + 1 + head.extra > due) due = taken_last + 1 + head.extra;
+    due  = head.pushed + 1;
     if ((head.action == ACT_CRYPT) != crypt)
       fail($sformatf("record %0d block %0d: action", head.record, head.block));
     else if (taken > due)
@@ -129,8 +143,10 @@ module lve_cb_pair_check
                      head.block, head.pushed, taken, due));
     else if (crypt && req.deadline !== STAMP_W'(head.stamp + KS_DEADLINE_OFFSET))
       fail($sformatf("record %0d block %0d: deadline %0d", head.record, head.block, req.deadline));
-    else checks++;
-    taken_last = taken;
+    else begin
+      checks++;
+      if (head.fragment % RUN_PERIOD == RUN_ERRORS && head.block == 0) run_checks++;
+    end
   endtask
 
   always @(posedge clk) begin
@@ -150,7 +166,7 @@ module lve_cb_pair_check
     errors = 0;
     checks = 0;
     cycle = 0;
-    taken_last = -10;
+    run_checks = 0;
     tick_valid = 1'b0;
     tick = '0;
     dec_valid = 1'b0;
@@ -185,12 +201,13 @@ module lve_cb_pair_check
         tick.record  = REC_W'(plan[f_tick].record);
         tick.block   = BLOCKS_W'(block);
         tick.stamp   = STAMP_W'(cycle);
+        tick.last    = (block == plan[f_tick].blocks - 1);
+        item.fragment = f_tick;
         item.record  = plan[f_tick].record;
         item.block   = block;
         item.pushed  = cycle;
         item.stamp   = cycle;
         item.action  = plan[f_tick].action;
-        item.extra   = (block == 0 && f_tick > 0 && plan[f_tick-1].err inside {ERR_HEADER, ERR_DESC});
         expected.push_back(item);
         block++;
         if (block == plan[f_tick].blocks) begin
@@ -205,6 +222,9 @@ module lve_cb_pair_check
     repeat (40) @(posedge clk);
     if (expected.size() != 0) fail($sformatf("%0d ticks never taken", expected.size()));
     if (checks < 10000) fail($sformatf("only %0d blocks checked", checks));
+    if (run_checks != FRAGMENTS / RUN_PERIOD)
+      fail($sformatf("%0d of %0d blocks after a run of errors in time", run_checks,
+                     FRAGMENTS / RUN_PERIOD));
     errors_o = errors;
     checks_o = checks;
     $display("CB pairing (%0d fragments): %0d passed, %0d failed", FRAGMENTS, checks, errors);
