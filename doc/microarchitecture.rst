@@ -38,7 +38,8 @@ cycle stamp is an 8-bit counter from the top, the same value in every unit.
   decision at most 13 cycles after the op push (see key store protection).
   The combine unit needs it before the first beat's release.
 * A tick for every accepted beat that starts a block (every beat with 16-byte
-  beats, the even beats with 8-byte beats) carries the beat's input stamp. The deadline of the block's request is ``stamp +
+  beats, the even beats with 8-byte beats) carries the beat's input stamp
+  and whether the beat ends its fragment. The deadline of the block's request is ``stamp +
   KS_DEADLINE_OFFSET`` (23).
 * A request granted in cycle ``g`` enters a pipeline in cycle ``g`` and its
   result is on the pipeline output in cycle ``g + AES_LATENCY`` (22). The
@@ -139,13 +140,13 @@ fragment's decision (both arrive in fragment order) and either requests the
 block (``ACT_CRYPT``) or cancels it. The request is offered straight from the
 heads of its tick and decision queues, with no register between, and the key
 has a queue of its own beside the rest of the decision. A decision leaves
-with its fragment's last block by length, whatever its action, unless the
-intake took the fragment as received (a header or descriptor error), whose
-ticks are not bounded by its length. Such a decision leaves when a tick of
-another record reaches the head, which costs a cycle with no tick taken.
-Before release 1.3 every decision but an encrypted one left that way, so a
-port at a beat a cycle fell a cycle behind with every clear or dropped
-fragment. It numbers ring slots by a running count
+with the tick that the intake marks as its fragment's end, or with its last
+block by length when the intake bounds the fragment by its length. With
+8-byte beats the end beat can be odd and send no tick, and a receive fragment
+cut for room sends no more ticks. Such a decision leaves in a cycle of its
+own once a tick of another record reaches the head, and the beat without a
+tick makes up that cycle. With 16-byte beats every transmit end is marked,
+so no transmit decision waits. It numbers ring slots by a running count
 of requested blocks modulo the ring depth, which is the order in which the
 combine unit consumes them.
 
@@ -747,30 +748,48 @@ admission, the tick and decision timing at the worst merge waits (7 and 3),
 the CB generators, the scheduler's queues, its ranking, receive discards and
 the backlog. Every transmit port offers a beat whenever it may, in fragments
 of up to 1,024 beats, and every receive port sends as many blocks as its
-window allows. Each row is 4 seeds of 200,000 cycles.
+window allows. The later rows also send transmit fragments that are clear or
+taken as received (a header or descriptor error), which have no end by
+length, so their decisions leave with the marked last tick. Each row is 4
+seeds of 200,000 cycles, and ``make bounds`` gave the rows at 48.
 
 =======  =============================================  =====  ======  =======  ========
 backlog  stimulus                                       least  tx      least    least tx
                                                         tx     misses  rx       share
                                                         slack          slack
 =======  =============================================  =====  ======  =======  ========
-48       4 transmit ports, receive at full rate         3      0       3        0.844
-48       the same, receive paused at random             3      0       6        0.901
+48       4 transmit ports, receive at full rate         2      0       3        0.844
+48       the same, receive paused at random             3      0       6        0.943
 48       receive bursts on all 4 ports, timed to        2      0       3        0.965
          transmit fragment starts
-48       the same, fragments of at most 32 beats        2      0       2        0.678
-48       the same, fragments of at most 8 beats         2      0       2        0.567
+48       the same, fragments of at most 32 beats        2      0       3        0.678
+48       the same, fragments of at most 8 beats         2      0       2        0.566
 48       1 transmit port alone, no receive              3      0       none     1.000
 48       1 transmit port, receive at full rate          3      0       7        1.000
 48       2 transmit ports, receive bursts               3      0       6        1.000
+48       4 ports, receive bursts, 20 % clear and 20 %   3      0       4        0.973
+         taken as received
+48       4 ports, receive bursts, fragments of at most  3      0       3        0.552
+         4 beats, 50 % taken as received
+48       4 ports, receive at full rate, fragments of    3      0       5        0.538
+         at most 2 beats, 60 % taken as received
+48       1 transmit port alone, fragments of at most    3      0       none     0.800
+         2 beats, 80 % taken as received
+48       the row before, with a decision taken as       -47    109,656 none     0.686
+         received waiting for the next record
 88       4 ports, receive bursts                        0      0       1        0.995
 96       4 ports, receive bursts                        -1     45,851  0        0.997
 =======  =============================================  =====  ======  =======  ========
 
 Slack is the deadline less the pipeline entry cycle, so a value below 0 is a
 miss. At 48 no transmit block missed, no receive block was discarded, and a
-port took at least 0.56 beats a cycle with all 8 port-directions loaded,
-against its line rate of 0.37. The search is not a proof, which the README
+port took at least 0.53 beats a cycle with all 8 port-directions loaded,
+against its line rate of 0.37. A pairing in which the decision of a fragment
+taken as received leaves only in a cycle of its own, once the next record's
+tick is at the head, puts a port a cycle behind per such fragment, and the
+model finds misses with it (the row of slack -47, and 207 misses with 4
+ports and 60 % of them). ``make bounds`` requires those misses, so that the
+model keeps the power to see that fault. The search is not a proof, which the README
 lists.
 
 Queues and sustained rates

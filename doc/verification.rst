@@ -178,7 +178,9 @@ test-port_merge``) compares the merge with a model that keeps full push
 cycles and replays the search's worst sequence directly, and it reaches 5 at
 10G and 7 at 25G. ``make bounds`` runs the merge search and the admission
 model at their documented settings, fails on any bound passed, and checks
-that the replayed sequences are still the search's.
+that the replayed sequences are still the search's. It also requires the
+admission model to find misses when the decision of a fragment taken as
+received waits for the next record's tick.
 
 ``make load`` and ``make recovery`` run the load and recovery tests at length
 outside CI, in Verilator on the default build, or in the simulator with
