@@ -42,7 +42,7 @@ module lve_apb_cmd
     input  logic            [  ECC_POS_W-1:0] inject_pos_b_i,
     input  logic            [  ECC_POS_W-1:0] inject_pos_a_i,
     output lve_ecc_inject_t                   session_inject_o,
-    output logic            [  CFG.ports-1:0] session_disarm_o,
+    output logic            [  CFG.ports-1:0] disarm_o,        // clears the port's ECC_INJECT[31]
     output logic                              refused_o,       // the CMD write is refused
     output logic                              msg_busy_o,      // a MIC command runs
     output logic                              busy_o,
@@ -313,13 +313,15 @@ module lve_apb_cmd
     end
   end
 
+  // An accepted zeroize disarms its port at the CMD write, for a key load as for a
+  // session-key load, so a later ECC_INJECT write stays armed.
   always_comb begin
-    session_disarm_o = '0;
+    disarm_o = '0;
     if (cmd_end && (cmd_op_q == CMD_SK_LOAD) && session_inject_used_q) begin
-      session_disarm_o = CFG.ports'(1) << cmd_port_q;
+      disarm_o = CFG.ports'(1) << cmd_port_q;
     end
-    if (cmd_start && !start_bad && (start_op == CMD_ZEROIZE) && inject_session_i) begin
-      session_disarm_o = session_disarm_o | (CFG.ports'(1) << start_port);
+    if (cmd_start && !start_bad && (start_op == CMD_ZEROIZE)) begin
+      disarm_o = disarm_o | (CFG.ports'(1) << start_port);
     end
   end
 

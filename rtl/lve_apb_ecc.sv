@@ -16,7 +16,7 @@ module lve_apb_ecc
     output lve_scrub_cfg_t                   scrub_cfg_o,
     output lve_ecc_inject_t                  inject_o          [CFG.ports],
     input  logic            [ CFG.ports-1:0] inject_done_i,
-    input  logic            [ CFG.ports-1:0] session_disarm_i,
+    input  logic            [ CFG.ports-1:0] disarm_i,          // at a CMD write
     output logic                             inject_write_o,
     output logic                             inject_session_o,
     output logic            [ CFG.ports-1:0] inject_armed_o,
@@ -166,15 +166,15 @@ module lve_apb_ecc
   // A port field at or above CFG.ports shifts the bit out, so the write arms nothing.
   assign inject_arm = pwdata_i[31] ? (CFG.ports'(1) << pwdata_i[INJECT_PORT_LO+:PORT_SEL_W]) : '0;
 
-  // A write in the cycle of a port's done keeps the written setting, because the load or
-  // zeroize behind that done was judged against the setting before it.
+  // A write in the cycle of a port's done keeps the written setting, because the load behind
+  // that done was judged against the setting before it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inject_armed_q <= '0;
     end else if (inject_write) begin
       inject_armed_q <= inject_arm;
     end else begin
-      inject_armed_q <= inject_armed_q & ~inject_done_i & ~session_disarm_i;
+      inject_armed_q <= inject_armed_q & ~inject_done_i & ~disarm_i;
     end
   end
 
@@ -270,6 +270,10 @@ module lve_apb_ecc
     inject_done_disarms_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       inject_done_i[port] && !inject_write |=> !inject_armed_q[port]);
+
+    disarm_clears_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      disarm_i[port] && !inject_write |=> !inject_armed_q[port]);
 
     inject_only_named_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

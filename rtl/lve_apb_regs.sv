@@ -325,7 +325,7 @@ module lve_apb_regs
   logic [1:0] inject_flip;
   logic [ECC_POS_W-1:0] inject_pos_b;
   logic [ECC_POS_W-1:0] inject_pos_a;
-  logic [CFG.ports-1:0] session_disarm;
+  logic [CFG.ports-1:0] inject_disarm;
   logic ecc_corrected;
   logic ecc_poisoned;
 
@@ -461,7 +461,7 @@ module lve_apb_regs
       .scrub_cfg_o     (scrub_cfg_o),
       .inject_o        (inject_o),
       .inject_done_i   (inject_done_i),
-      .session_disarm_i(session_disarm),
+      .disarm_i        (inject_disarm),
       .inject_write_o  (inject_write),
       .inject_session_o(inject_session),
       .inject_armed_o  (inject_armed),
@@ -516,7 +516,7 @@ module lve_apb_regs
       .inject_pos_b_i   (inject_pos_b),
       .inject_pos_a_i   (inject_pos_a),
       .session_inject_o (session_inject),
-      .session_disarm_o (session_disarm),
+      .disarm_o         (inject_disarm),
       .refused_o        (cmd_refused),
       .msg_busy_o       (msg_busy),
       .busy_o           (cmd_busy),

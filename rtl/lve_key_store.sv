@@ -247,7 +247,7 @@ module lve_key_store #(
   end
 
   assign load_code = inject_i.armed ? encoded ^ inject_mask : encoded;
-  assign inject_done_o = inject_i.armed && (write_q || zeroize_i);
+  assign inject_done_o = inject_i.armed && write_q;
 
   // KEY AND CHECK RAMS
   // The read slot comes late from the switch stage and the check RAM adds its

@@ -603,6 +603,22 @@ module lve_port_ctrl #(
   assign s6_frag = s6_valid_q && !flow_q[6].cmd && !flow_q[6].scrub && !flow_q[6].repair
       && (flow_q[6].op.kind == OP_FRAG);
 
+  // The marks are swept a cycle behind the key store. The fragment just ahead
+  // of a zeroize is in its decide stage in the first cycle of the key sweep,
+  // and its mark read and update must come before the mark sweep.
+  logic mark_sweep_q;
+  logic [SLOT_W-1:0] mark_sweep_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_sweep_q     <= 1'b0;
+      mark_sweep_row_q <= '0;
+    end else begin
+      mark_sweep_q     <= sweep_q;
+      mark_sweep_row_q <= SLOT_W'(sweep_row_q);
+    end
+  end
+
   for (genvar d = 0; d < 2; d++) begin : g_guard
     lve_reuse_guard #(
         .CFG(CFG)
@@ -619,8 +635,8 @@ module lve_port_ctrl #(
         .ok_o       (mark_ok[d]),
         .update_i   (mark_update[d]),
         .clear_i    (s6_valid_q && key6_q.load_ok),
-        .sweep_i    (sweep_q),
-        .sweep_row_i(SLOT_W'(sweep_row_q))
+        .sweep_i    (mark_sweep_q),
+        .sweep_row_i(mark_sweep_row_q)
     );
   end
 

@@ -743,6 +743,9 @@ module tb_lve_port_ctrl_bench
     cmd_now = cmd;
     want_result = want;
     cmd_valid = 1'b1;
+    if (op == CMD_ZEROIZE) begin
+      inject.armed = 1'b0;
+    end
     do begin
       @(posedge clk);
     end while (!cmd_ready);
@@ -1665,7 +1668,8 @@ module tb_lve_port_ctrl_bench
   end
 
   // INJECTION
-  // The register block disarms the port after a pulse.
+  // The register block disarms the port after a pulse, and at the CMD write
+  // of a zeroize, which the command task models.
   int inject_dones;
 
   always @(posedge clk) begin
@@ -1673,6 +1677,43 @@ module tb_lve_port_ctrl_bench
       check(inject.armed, "injection done while not armed");
       inject.armed <= 1'b0;
       inject_dones++;
+    end
+  end
+
+  // ZEROIZE TIMING AND MARK WRITES
+  // From the merge to the answer a zeroize may take the sweep and 6 cycles,
+  // which leaves 2 of the 8 that the CMD write allows for the register block.
+  localparam int ZEROIZE_SLACK = 6;
+  longint unsigned zeroize_taken;
+  int zeroize_cycles;
+  longint unsigned pop_cycles[2][$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cmd_valid && cmd_ready && cmd.op == CMD_ZEROIZE) begin
+        zeroize_taken = cycle;
+      end
+      if (rsp_valid && cmd_now.op == CMD_ZEROIZE) begin
+        zeroize_cycles = int'(cycle - zeroize_taken);
+      end
+      if (ds_op_pop) pop_cycles[0].push_back(cycle);
+      if (us_op_pop) pop_cycles[1].push_back(cycle);
+    end
+  end
+
+  // Each direction's marks take one write a cycle, and no read is in flight
+  // while the sweep clears them.
+  for (genvar d = 0; d < 2; d++) begin : g_marks
+    always @(posedge clk) begin
+      if (rst_n) begin
+        if (!$onehot0({dut.g_guard[d].u_guard.update_i, dut.g_guard[d].u_guard.clear_i,
+                       dut.g_guard[d].u_guard.sweep_i})) begin
+          check(0, $sformatf("%s marks: two writes in one cycle", dir_name(d)));
+        end
+        if (dut.g_guard[d].u_guard.sweep_i && dut.g_guard[d].u_guard.read_q) begin
+          check(0, $sformatf("%s marks: read in flight during the sweep", dir_name(d)));
+        end
+      end
     end
   end
 
@@ -2217,8 +2258,82 @@ module tb_lve_port_ctrl_bench
     arm(9, 0, 1, 0);
     load(61, 1, RES_KEY_IN_USE, 0, 34);
     check(inject.armed, "a refused load disarmed the injection");
+    dones = inject_dones;
     command(CMD_ZEROIZE, RES_OK);
-    check(!inject.armed, "zeroize left the injection armed");
+    check(inject_dones == dones, "the port used the injection on a zeroize");
+    check(zeroize_cycles <= int'(2 * CFG.onus) + ZEROIZE_SLACK, $sformatf(
+          "zeroize answered %0d cycles after it was taken", zeroize_cycles));
+    rearm_after_zeroize();
+  endtask
+
+  // A setting written 1 to 4 cycles after a zeroize is issued, while the
+  // zeroize is still on its way to the key store, stays armed for the next load.
+  task automatic rearm_after_zeroize();
+    int dones;
+    for (int delay = 1; delay <= 4; delay++) begin
+      arm(9, 0, 1, 0);
+      dones = inject_dones;
+      fork
+        command(CMD_ZEROIZE, RES_OK);
+        begin
+          wait (cmd_valid);
+          repeat (delay) @(negedge clk);
+          inject.armed = 1'b1;
+          inject.pos_a = ECC_POS_W'(20 + delay);
+          inject.flip  = 2'b01;
+        end
+      join
+      check(inject.armed && inject_dones == dones, $sformatf(
+            "setting written in cycle %0d of the zeroize dropped", delay));
+      dones = inject_dones;
+      load(61, 0, RES_OK, 0, 40 + delay);
+      check(!inject.armed && inject_dones == dones + 1, $sformatf(
+            "load after the zeroize, setting of cycle %0d: not injected", delay));
+      frames(2090 + 2 * delay);
+      frag(TX, pid_of(61), 2090 + 2 * delay, 0, 16, 0, 61, ERR_NONE, ERR_NONE, ACT_CRYPT);
+      wait_event(row_of(61, 0), 0, ECC_SRC_FRAG, 40, $sformatf(
+                 "read of the load after the zeroize, setting of cycle %0d", delay));
+      drain();
+    end
+    command(CMD_ZEROIZE, RES_OK);
+  endtask
+
+  // ZEROIZE BEHIND A KEYED FRAGMENT
+  // Two 8-byte fragments of the context two cycles apart on one lane and a
+  // zeroize merged among them, for each direction and command delay. The
+  // fragment just ahead of the zeroize makes its mark update in the first
+  // cycle of the key sweep.
+  task automatic zeroize_among_fragments(int onu, int pid, longint unsigned f, int generation);
+    bit gap_seen[2][int];
+    command(CMD_ZEROIZE, RES_OK);
+    rx_full_rate = 1;
+    for (int d = 0; d < 2; d++) begin
+      for (int delay = 0; delay < 6; delay++) begin
+        load(onu, 0, RES_OK, 0, generation);
+        frames(f);
+        drain();
+        pop_cycles[0].delete();
+        pop_cycles[1].delete();
+        fork
+          begin
+            frag(d, pid, f, 0, 8, d == RX ? 1 : 0, onu);
+            frag(d, pid, f, 16, 8, d == RX ? 1 : 0, onu);
+          end
+          begin
+            repeat (delay) @(negedge clk);
+            command(CMD_ZEROIZE, RES_OK);
+          end
+        join
+        drain();
+        foreach (pop_cycles[d][i]) begin
+          gap_seen[d][int'(zeroize_taken) - int'(pop_cycles[d][i])] = 1;
+        end
+        f += 2;
+      end
+      check(gap_seen[d].exists(1) && gap_seen[d].exists(-1), $sformatf(
+            "%s: no zeroize merged right behind and right ahead of a fragment", dir_name(d)));
+    end
+    rx_full_rate = 0;
   endtask
 
   // MERGE WAIT BOUND
@@ -2604,6 +2719,7 @@ module tb_lve_port_ctrl_bench
       receive_first(2900, 120, 0);
       receive_first(2901, 120, 1);
       broadcast_rekeys(3000);
+      zeroize_among_fragments(1, PID_ONU1, 3100, 50);
     end else begin
       onu_provision();
       onu_roles();
@@ -2614,6 +2730,7 @@ module tb_lve_port_ctrl_bench
       onu_merge_waits();
       onu_scrub_and_rows();
       check_rows_used();
+      zeroize_among_fragments(0, PID_OWN, 3100, 50);
     end
     drain();
     check(rsp_queue.size() == 0, "responses missing");
