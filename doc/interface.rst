@@ -590,8 +590,9 @@ ECC_INJECT arms one port to flip one or two stored bit positions of the row
 written by that port's next accepted key load. The written row is the
 codeword XOR a mask with a one at each enabled position, so two enabled
 positions that are equal flip one bit, and a position above 143 flips
-nothing. The port disarms itself when such a load writes its row, and when a
-zeroize of that port is accepted. A load that is refused leaves it armed. A
+nothing. The port disarms itself when such a load writes its row, and at
+the CMD write of an accepted zeroize of that port. A load that is refused
+leaves it armed. A
 write to ECC_INJECT replaces the setting. A write while a key load of the
 armed port is busy gives that load either setting.
 
@@ -689,7 +690,8 @@ Counting:
 ECC_INJECT with [28] set arms the next session-key load of the port it
 names instead of that port's next key load. The written row is the codeword
 XOR the positions enabled, as for a key load. The load disarms it, and so
-does a zeroize of that port. A session-key load that is refused leaves it
+does the CMD write of an accepted zeroize of that port. A session-key load
+that is refused leaves it
 armed.
 
 Derivation
@@ -1034,8 +1036,8 @@ A write to ECC_INJECT replaces all of its fields. A write with [31] set arms
 the port it names, and a write with [31] clear disarms. A write that names an
 absent port arms nothing, so [31] reads 0 while the other fields read back as
 written. The armed port clears [31] as described under error injection. A
-write in the cycle of that clearing is kept, because the load or zeroize that
-cleared it was judged against the setting before the write.
+write in the cycle in which a load clears [31] is kept, because that load was
+judged against the setting before the write.
 
 A counted event of any port sets IRQ_STATUS[14] when it is a corrected read
 and [15] when it is a poisoning. A read of ECC_CORR, ECC_UNCORR, ECC_LAST or
@@ -1157,8 +1159,9 @@ Order where requests meet
   repair itself is written after it, so the loaded key always stays.
 * A scrub pass and a zeroize: the sweep stops the scrubber and drops the
   pending repair, and the scrubber starts again from row 0 after the sweep.
-* Error injection and a zeroize of the armed port: the zeroize disarms it, so
-  no later load is flipped.
+* Error injection and a zeroize of the armed port: the zeroize disarms it at
+  its CMD write, so no later load is flipped unless ECC_INJECT is written
+  again after that write.
 * Corrected counts and the poisoning of a slot that a command names follow
   the free orders under key store protection.
 * An interrupt status bit set and cleared in the same cycle stays set.

@@ -129,8 +129,7 @@ init_done_o             out   reset clearing sweep finished
 zeroizing_o             out   a zeroize sweep is running
 scrub_cfg_i             in    ``lve_scrub_cfg_t`` from ECC_CTRL
 inject_i                in    ``lve_ecc_inject_t``, armed for this port only
-inject_done_o           out   the armed setting was used, or a zeroize of
-                              this port was accepted while armed
+inject_done_o           out   a key load used the armed setting
 ecc_valid_o, ecc_o      out   ``lve_ecc_ev_t``, one counted event
 scrub_pass_o            out   the scrubber has checked row 257
 ======================  ====  ===========================================
@@ -420,7 +419,10 @@ m+7      decision out
 
 The reuse guards read their marks in the check stage and compare them in the
 decide stage. Their read, compare and update are one stage later as a whole,
-so their forwarding is unchanged and their proof still applies.
+so their forwarding is unchanged and their proof still applies. They sweep
+their marks a cycle behind the key store's zeroize sweep, because the
+fragment merged just ahead of a zeroize updates its mark in the first cycle
+of the key sweep, and that update must come before the mark sweep.
 
 A fragment whose read is uncorrectable is a key error, and its class wins over
 reuse. It moves no mark, and receive flags or drops it by the policy bit of
@@ -2005,8 +2007,10 @@ hit_o, writable_o              out         ECC_CTRL, ECC_INJECT or 0x100 to 0x17
 read_data_o                    out         ECC_CTRL, ECC_INJECT live, per-port word
                                            as it was in the setup phase
 scrub_cfg_o, inject_o          out         to the port control units
-inject_done_i                  in          a port used or dropped its arming
-session_disarm_i               in          from ``lve_apb_cmd``
+inject_done_i                  in          a port's key load used its arming
+disarm_i                       in          from ``lve_apb_cmd``, at an armed
+                                           session-key load's end or an
+                                           accepted zeroize CMD write
 inject_*_o                     out         settings for a session-key load
 ecc_valid_i, ecc_i             in          key store events, one per port
 scrub_pass_i                   in          scrub passes, one per port
