@@ -42,9 +42,19 @@ SYNTH = $(SYNTH_TOOL) --top $(1) $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) --sdc
 	--same-polarity --threads $(NPROC) $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') \
 	$(SYNTH_KEEP_FLAGS) --stages $(4)/stages --stat $(4)/$(1).stat -o $(4)/$(1).v -F $(2)
 
-# The run passes only if its closing timing note finds the clock met, or
-# finds no logic on a timed path.
-SYNTH_MET = grep 'FLOW-040' $(1) | grep -qE 'is met|no timed path'
+# The run passes only if its closing timing note finds the clock met, no
+# flip-flop is left untimed (SDC-003) and create_clock found its source
+# (SDC-002). A note that no timed path has logic fails, because a clock that
+# reaches no register gives it. A unit without registers still times its
+# port-to-port paths against the clock when create_clock finds no port, so
+# that warning is checked on its own. Other SDC-002 lines pass, because a unit
+# without a reset input drops the reset's false path. The layout runs take
+# SYNTH_CLOCKED alone, because their slack is judged after the router.
+SYNTH_CLOCKED = { ! grep -E '\[SDC-003\]|\[SDC-002\].* create_clock:' $(1) \
+	  || { echo "$(1): the clock reaches no source or misses flip-flops (lines above)"; false; }; }
+SYNTH_MET = { grep -qE 'FLOW-040.* is met with' $(1) \
+	  || { echo "$(1): the clock is not met on a timed path (FLOW-040)"; false; }; } \
+	&& $(call SYNTH_CLOCKED,$(1))
 
 # CONE CHECK
 # $(call CONE_CHECK,report,netlist,top,suite). gatesyn reads the netlist as it
