@@ -16,8 +16,9 @@ LAYOUT_WORK := $(PNR_WORK)/whole
 # The AES pipeline takes no configuration, so the 25G build's is the layout
 # build's. The ONU's pipelines are masked, and a whole masked pipeline is too
 # large for one layout, so its unit is one masked round (mask_round), and the
-# masked pipeline is synthesized and timed whole (syn/mask.mk).
-PNR_ONU_UNITS ?= intake port_ctrl cb_gen ks_sched combine err_stats regs mc mask_round
+# masked pipeline is synthesized and timed whole (syn/mask.mk). The mask
+# generator (rng) is a unit of the ONU build alone.
+PNR_ONU_UNITS ?= intake port_ctrl cb_gen ks_sched combine err_stats regs mc mask_round rng
 PNR_ONU_WORK := $(CURDIR)/$(BUILD)/pnr-onu
 ONU_UNIT_FILES := syn/units/lve_unit_onu.f
 PNR_25G_UNITS ?= intake port_ctrl cb_gen ks_sched combine err_stats regs mc
@@ -51,6 +52,7 @@ $(1):
 	$$(call SYNTH,$(3),$(4),$(SDC),$(5)) \
 	  > $(5)/synth.log 2>&1 || { tail -20 $(5)/synth.log; exit 1; }
 	@grep 'FLOW-040' $(5)/synth.log
+	@$$(call SYNTH_CLOCKED,$(5)/synth.log)
 	@date +%s > $(6)/$(2).start
 	$$(call PNR,$(abspath $(5)/$(3).v),$(SDC),$(6)/$(2),finish,$(call PNR_VARIABLES,$(1),$(3))) \
 	  > $(6)/$(2).log 2>&1 || { tail -30 $(6)/$(2).log; exit 1; }

@@ -61,6 +61,9 @@ module lve_unit_regs
     input  logic                                           sk_valid_i,
     input  lve_sk_ev_t                                     sk_i,
     input  logic                                           sk_pass_i,
+    input  logic                                           seeded_i,
+    output logic                                           seed_take_o,
+    output logic            [     SEED_W-1:0]              seed_o,
     input  logic                                           mc_selftest_done_i,
     input  logic                                           mc_selftest_fail_i,
     output logic                                           irq_o,
@@ -164,9 +167,9 @@ module lve_unit_regs
       .sk_valid_i     (sk_valid_i),
       .sk_i           (sk_i),
       .sk_pass_i      (sk_pass_i),
-      .seeded_i       (1'b0),
-      .seed_take_o    (),
-      .seed_o         (),
+      .seeded_i       (seeded_i),
+      .seed_take_o    (seed_take_o),
+      .seed_o         (seed_o),
       .irq_o          (irq_o)
   );
 
