@@ -1411,12 +1411,10 @@ package lve_tb_pkg;
         bins rx_cut_contract = {RX | CUT << 4 | 9};
         bins rx_dropped_init = {RX | DROPPED << 4 | 11};
         // Transmit drops instead of flagging, and its TREADY keeps out the contract and init
-        // classes. No keystream block misses its deadline while the rate contract holds, so the
-        // combine unit test checks the deadline outcomes.
+        // classes. Class deadline has no bin, because the scoreboard fails on it while the rate
+        // contract holds.
         ignore_bins tx_flagged = {[FLAGGED << 4 : (FLAGGED << 4) + 15]};
         ignore_bins tx_contract_init = {DROPPED << 4 | 9, CUT << 4 | 9, DROPPED << 4 | 11};
-        ignore_bins tx_deadline = {DROPPED << 4 | 10, CUT << 4 | 10};
-        ignore_bins rx_deadline = {RX | DROPPED << 4 | 10, RX | CUT << 4 | 10};
       }
     endgroup
 
@@ -2021,6 +2019,7 @@ package lve_tb_pkg;
     longint unsigned      ready_low[MAX_PORTS];   // transmit input TREADY low
     longint unsigned      ready_stalls[MAX_PORTS];  // transmit input TVALID with TREADY low
     longint unsigned      rx_ready_low;  // receive input TREADY low out of reset
+    bit                   unwatched[MAX_PORTS];  // ports whose streams a test checks itself
 
     function new(lve_env env);
       this.env = env;
@@ -2331,6 +2330,10 @@ package lve_tb_pkg;
 
       if (pd == trace_pd && valid)
         lve_log::note($sformatf("out %s ready %0d", lve_log::beat(data, keep, last, user), ready));
+      if (valid && ready && !loose[pd] && user[61] && user[60:57] == 4'(ERR_DEADLINE))
+        lve_log::fail($sformatf("port %0d %s output at %0d", port, line_name(dir), cycle),
+                      "no deadline miss under the rate contract",
+                      {"class deadline ", lve_log::beat(data, keep, last, user)});
       if (loose[pd]) begin
         take_loose(port, dir, valid, data, keep, last, user, cycle);
         return;
@@ -2553,6 +2556,7 @@ package lve_tb_pkg;
           virtual lve_stream_if rx_in = env.in_vif(env.rx_dir);
           virtual lve_stream_if tx_out = env.out_vif(env.tx_dir);
           virtual lve_stream_if rx_out = env.out_vif(env.rx_dir);
+          if (unwatched[port]) continue;
           if (metering && !tx_in.tready[port]) begin
             ready_low[port]++;
             if (tx_in.tvalid[port]) ready_stalls[port]++;
@@ -3224,6 +3228,11 @@ package lve_tb_pkg;
                                  model_frags, frags);
             lve_log::check_value($sformatf("port %0d dir %0d class %0d bytes", port, dir, cls),
                                  model_bytes, bytes);
+            if (cls == int'(ERR_DEADLINE))
+              lve_log::check(frags == 0 && bytes == 0,
+                             $sformatf("port %0d dir %0d deadline counters", port, dir),
+                             "no deadline miss under the rate contract",
+                             $sformatf("%0d fragments, %0d bytes", frags, bytes));
             byte_sum += bytes;
             if (cls > 0 && (model_frags != 0 || model_bytes != 0)) irq_expected |= 1 << cls;
           end

@@ -57,6 +57,11 @@ TB_SEEDS_seed_partial := 1
 TB_SEEDS_seed_access := 1
 TB_SEEDS_reseed_traffic := 1
 TB_SEEDS_masked_reset := 1
+TB_SEEDS_zeroize_race := 1 2
+TB_SEEDS_scrub_interval := 1
+TB_SEEDS_inject_zeroize := 1
+TB_SEEDS_error_run := 1 2
+TB_SEEDS_long_error := 1
 
 # Key derivation and message integrity run on every build.
 TB_MC_TESTS := mc_keys mc_mic mc_access mc_zeroize mc_reset mc_ecc mc_timing
@@ -66,8 +71,8 @@ TB_SEED_TESTS := seed_refusals seed_partial seed_access reseed_traffic masked_re
 
 # The ONU build runs the tests whose rules apply to it, at the same seeds.
 TB_ONU_TESTS := smoke random latency backpressure errors reset load recovery contract lost_mark \
-	us_drop bursts ecc_flips ecc_poison bcast_rekeys max_frame rx_dense $(TB_MC_TESTS) \
-	$(TB_SEED_TESTS)
+	us_drop bursts ecc_flips ecc_poison bcast_rekeys max_frame rx_dense error_run long_error \
+	$(TB_MC_TESTS) $(TB_SEED_TESTS) zeroize_race scrub_interval inject_zeroize
 
 # The masked smoke build is an OLT of one port with the masked option.
 TB_SMOKE_MASKED_TESTS := smoke random mc_keys $(TB_SEED_TESTS)
@@ -76,7 +81,7 @@ TB_SMOKE_MASKED_TESTS := smoke random mc_keys $(TB_SEED_TESTS)
 TB_25G_TESTS := smoke random latency backpressure errors reset load recovery hold_short commands \
 	throughput contract lost_mark us_drop table_full bursts ecc_flips ecc_poison ecc_zeroize \
 	ecc_repair ecc_idle_load ecc_scrub_rate bcast_rekeys max_frame rx_dense merge_worst \
-	$(TB_MC_TESTS)
+	error_run long_error $(TB_MC_TESTS) zeroize_race scrub_interval inject_zeroize
 
 .PHONY: test-model test-top test-top-smoke test-top-random test-top-layout test-top-latency \
 	test-top-backpressure test-top-errors test-top-reset test-top-load test-top-hold_short \
@@ -85,7 +90,8 @@ TB_25G_TESTS := smoke random latency backpressure errors reset load recovery hol
 	test-top-ecc_zeroize test-top-ecc_repair test-top-ecc_idle_load test-top-ecc_scrub_rate load \
 	recovery ecc_long test-top-bcast_rekeys test-top-onu $(addprefix test-onu-,$(TB_ONU_TESTS)) \
 	load-onu recovery-onu test-top-max_frame test-top-rx_dense test-top-merge_worst test-top-merge_reach test-25g-merge_reach \
-	test-top-layout-max_frame test-top-smoke-max_frame test-top-25g \
+	test-top-error_run test-top-long_error test-top-zeroize_race test-top-scrub_interval \
+	test-top-inject_zeroize test-top-layout-max_frame test-top-smoke-max_frame test-top-25g \
 	$(addprefix test-25g-,$(TB_25G_TESTS)) load-25g recovery-25g coverage-25g \
 	$(addprefix test-top-,$(TB_MC_TESTS)) $(addprefix test-top-smoke-,$(TB_MC_TESTS)) \
 	$(addprefix test-top-layout-,$(TB_MC_TESTS)) test-top-mc test-top-smoke-seed_access \
@@ -187,10 +193,12 @@ TB_COVERAGE_smoke := smoke random errors reset backpressure latency load contrac
 TB_COVERAGE_smoke_masked := $(TB_SMOKE_MASKED_TESTS)
 TB_COVERAGE_layout := random latency backpressure errors reset load hold_short commands throughput \
 	contract lost_mark recovery us_drop bursts ecc_flips ecc_poison ecc_zeroize ecc_repair \
-	ecc_idle_load ecc_scrub_rate bcast_rekeys max_frame rx_dense merge_worst $(TB_MC_TESTS)
+	ecc_idle_load ecc_scrub_rate bcast_rekeys max_frame rx_dense merge_worst $(TB_MC_TESTS) \
+	zeroize_race inject_zeroize
 TB_COVERAGE_onu := $(TB_ONU_TESTS)
 TB_COVERAGE_25g := random errors us_drop bcast_rekeys bursts backpressure ecc_flips load reset latency \
-	throughput max_frame rx_dense merge_worst lost_mark mc_keys mc_mic
+	throughput max_frame rx_dense merge_worst lost_mark mc_keys mc_mic error_run long_error \
+	zeroize_race inject_zeroize
 
 TB_COVERAGE_OPTIONS_25g := dv/tb/coverage_25g.vlt
 
@@ -330,6 +338,19 @@ test-top-rx_dense: $(call TB_DEPS,default)
 test-top-merge_worst: $(call TB_DEPS,default)
 	$(call TB_RUN,default,merge_worst,$(TB_SEEDS_merge_worst))
 
+# Command ordering: a zeroize against a keyed fragment and against an ECC_INJECT write, and
+# ECC_CTRL changes while the scrubs run.
+TB_COMMAND_TESTS := zeroize_race scrub_interval inject_zeroize
+
+$(addprefix test-top-,$(TB_COMMAND_TESTS)): test-top-%: $(call TB_DEPS,default)
+	$(call TB_RUN,default,$*,$(TB_SEEDS_$*))
+
+test-top-error_run: $(call TB_DEPS,default)
+	$(call TB_RUN,default,error_run,$(TB_SEEDS_error_run))
+
+test-top-long_error: $(call TB_DEPS,default)
+	$(call TB_RUN,default,long_error,$(TB_SEEDS_long_error))
+
 # merge_reach is merge_worst with the stated waits required to be reached. It
 # fails today (known issue in the README) and runs outside CI; the merge
 # unit test drives the worst sequence directly.
@@ -439,6 +460,9 @@ TB_EXPECTED_RESULTS := $(TB_BUILD)/results/model-check.result \
 	$(call TB_RESULT,layout,max_frame,$(TB_SEEDS_max_frame)) \
 	$(call TB_RESULT,default,rx_dense,$(TB_SEEDS_rx_dense)) \
 	$(call TB_RESULT,default,merge_worst,$(TB_SEEDS_merge_worst)) \
+	$(foreach test,$(TB_COMMAND_TESTS),$(call TB_RESULT,default,$(test),$(TB_SEEDS_$(test)))) \
+	$(call TB_RESULT,default,error_run,$(TB_SEEDS_error_run)) \
+	$(call TB_RESULT,default,long_error,$(TB_SEEDS_long_error)) \
 	$(foreach build,default smoke layout,$(foreach test,$(TB_MC_TESTS), \
 	  $(call TB_RESULT,$(build),$(test),$(TB_SEEDS_$(test))))) \
 	$(foreach test,$(TB_ONU_TESTS),$(call TB_RESULT,onu,$(test),$(TB_SEEDS_$(test)))) \
@@ -451,8 +475,9 @@ test-top: test-model test-top-smoke test-top-random test-top-layout test-top-lat
 	test-top-table_full test-top-bursts test-top-ecc_flips test-top-ecc_poison \
 	test-top-ecc_zeroize test-top-ecc_repair test-top-ecc_idle_load test-top-ecc_scrub_rate \
 	test-top-bcast_rekeys test-top-max_frame test-top-smoke-max_frame test-top-layout-max_frame \
-	test-top-rx_dense test-top-merge_worst test-top-mc test-top-onu test-top-smoke-seed_access \
-	test-top-smoke_masked
+	test-top-rx_dense test-top-merge_worst test-top-error_run test-top-long_error \
+	$(addprefix test-top-,$(TB_COMMAND_TESTS)) test-top-mc \
+	test-top-onu test-top-smoke-seed_access test-top-smoke_masked
 
 # LONG RUNS, OUTSIDE CI
 # All run in Verilator unless TB_TOOL is given (TB_TOOL=sim for the
