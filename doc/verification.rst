@@ -165,6 +165,28 @@ merge_worst       one port: receive fragments of 8 bytes back to back, the     l
                   forced by backdoor flips at random times, no deadline miss,
                   the largest merge waits measured by a probe and never past
                   5 and 2 cycles (7 and 3 at 25G)
+error_run         runs of 12 to 64 two-beat header or descriptor errors on a   25G, ONU
+                  transmit port at a beat a cycle, and 16 descriptor errors
+                  after a lost frame mark, each run followed by an encrypted
+                  fragment that must leave at 48 cycles, counted under class
+                  none
+long_error        on both directions, a frame error and a length fault of      25G, ONU
+                  16,384 taken bytes, and header and descriptor errors of
+                  16,800 to 33,600 bytes, every class counted as worked out
+                  in the test
+zeroize_race      a zeroize CMD write from 3 cycles before to 8 cycles after   layout,
+                  a keyed 8-byte fragment on DS, on US or on both. Each        25G, ONU
+                  fragment leaves encrypted or is a key error, with its
+                  counters, and the zeroize ends within 264 cycles (10 on the
+                  ONU)
+scrub_interval    ECC_CTRL.interval written 0 to 15 cycles before a session-   ONU
+                  key pass ends and at random moments, with both scrubs
+                  running. The first pass that begins after a write takes
+                  exactly rows x max(N, 4) cycles, and both scrubs settle
+inject_zeroize    ECC_INJECT armed 2 to 8 cycles after an accepted zeroize     layout,
+                  CMD write, for a key load and for a session-key load. [31]   25G, ONU
+                  reads 1 once the zeroize is done, and the next load is
+                  flipped as armed
 ================  ===========================================================  ========
 
 ``merge_reach`` (``make test-top-merge_reach`` and ``test-25g-merge_reach``,
@@ -208,7 +230,8 @@ contract's densest spacing. ``lve_tb_line_check`` asserts the window bound and
 the two-cycle start spacing on every 25G receive input, except the port of
 the ``contract`` test. CI runs random, errors, us_drop, bcast_rekeys, bursts,
 backpressure, ecc_flips, load, reset, latency, throughput, max_frame,
-rx_dense, merge_worst and lost_mark in Verilator on the shipped 25G build
+rx_dense, merge_worst, lost_mark, error_run, long_error, zeroize_race and
+inject_zeroize in Verilator on the shipped 25G build
 (``coverage-25g``), with the AES pipeline left out of the coverage data.
 
 ``make load-25g`` runs all 8 port-directions at line rate on 16-byte
@@ -342,8 +365,10 @@ come from the model over DPI-C. It runs every message length of the plan (0,
 one-bit mismatch in each of message, MIC, direction and length, back-to-back
 commands, single and double flips found first by a command and first by the
 scrub, a session-key load, a zeroize and a derive requested in each cycle of
-a scrub step that repairs their row, a zeroize aborting a MIC at several
-points, a reset in the middle of a load, and the self-test with the buffer
+a scrub step that repairs their row, ECC_CTRL interval changes around the
+end of a scrub pass and at random moments (each following pass checked as a
+whole pass at the old or the new interval, or one mixed pass), a zeroize
+aborting a MIC at several points, a reset in the middle of a load, and the self-test with the buffer
 cleared. It measures each command's cycles against the specification's
 budgets less the register block's 2 cycles. ``make test-mc-k2fault`` builds
 the same testbench on a copy of the RTL in which the line that doubles K1
@@ -550,6 +575,21 @@ pipeline against FIPS-197 and OpenSSL, the classifier, ``lve_combine``,
 ``lve_err_stats``, ``lve_intake``, ``lve_ks_sched``, ``lve_port_ctrl`` and the
 self-test.
 
+Some cases of these benches target one rule each:
+
+* the scheduler bench, whose 25G transmit CB generator takes every tick in
+  the cycle after it is queued, starts a run of twelve two-beat header or
+  descriptor errors before every hundredth fragment, followed by an
+  encrypted fragment whose block 0 must be on time;
+* the combine and statistics benches send fragments of 16,384 taken bytes
+  with a length or frame fault and error fragments of 16,800 to 33,600
+  bytes, and the statistics bench one of 524,280, and compare whole byte
+  counts;
+* the port control bench merges a zeroize 0 to 5 cycles after keyed
+  fragments of both directions, with the reuse guards' assertions on and a
+  monitor of their mark writes, and arms error injection 1 to 4 cycles after
+  a zeroize, which must then flip the next load.
+
 ``dv/unit/ecc`` (``make test-ecc``) runs the encoder and the decoder against a
 model of the code written from the microarchitecture notes, with a second
 decoder that reads the corrected word again. Each run sweeps every single flip
@@ -560,8 +600,11 @@ flip under another row. Flipped reads are judged by counting flips per half,
 other words by the model's syndrome and parity. The properties of the proof
 ``dv/formal/ecc.sby`` run beside it as concurrent assertions.
 
-Keystream deadline misses are covered by unit tests, because the top level
-meets every deadline while the rate contract holds. The combine test delivers
+The top-level tests fail on a deadline outcome while the rate contract holds.
+The scoreboard fails on an output beat with class deadline and on a nonzero
+deadline counter of every port-direction that keeps the contract, so class
+deadline has no cover bin. Deadline misses themselves are covered by unit
+tests. The combine test delivers
 some keystream blocks late in both directions and, in US, discards some. It
 checks the null terminator with class deadline, the drop of a fragment whose
 first block is missing and the statistics event, and fails if no fragment of a
@@ -1030,8 +1073,6 @@ bin                                     reason
 tx_flagged                              transmit drops every fragment with a class
 tx_contract_init                        transmit has credits, and its input is closed until the engine is
                                         ready
-tx_deadline, rx_deadline                every block meets its deadline while the rate contract holds. The
-                                        combine unit test reaches a miss in each direction
 tx_reserved                             transmit never uses key_index 3
 frames_burst_error                      a line without bursts has no burst error
 zeroizing                               zeroize holds the command until its sweep ends, and commands run
