@@ -943,7 +943,7 @@ does not name read 0 and ignore writes. The C header
 offset  name             type  fields
 ======  ===============  ====  =======================================================================
 0x000   ID               RO    0x4C564530
-0x004   VERSION          RO    0x00010600
+0x004   VERSION          RO    0x00010601
 0x008   CONFIG           RO    [3:0] ports, [7:4] pipelines, [8] role (0 OLT, 1 ONU), [14:10] beat
                                width in bytes (8 or 16), [15] masked
 0x00C   STATUS           RO    [0] ready, [1] self-test done, [2] self-test failed, [3] command busy,

@@ -2058,7 +2058,7 @@ seeded_i        in    the generator's seeded output, tied low when unmasked
 ==============  ====  ==================================================
 
 STATUS[5] is ``seeded_i`` in a masked build and zero otherwise. CONFIG[15] is
-``CFG.masked``. VERSION reads 0x00010600.
+``CFG.masked``. VERSION reads 0x00010601.
 
 Not seeded
 ~~~~~~~~~~

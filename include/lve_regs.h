@@ -5,7 +5,7 @@
 #define LVE_ID                        0x000u
 #define LVE_ID_VALUE                  0x4C564530u
 #define LVE_VERSION                   0x004u
-#define LVE_VERSION_VALUE             0x00010600u
+#define LVE_VERSION_VALUE             0x00010601u
 
 #define LVE_CONFIG                    0x008u
 #define LVE_CONFIG_PORTS_SHIFT        0u

@@ -106,7 +106,7 @@ module lve_apb_regs
 
   // CONSTANTS
   localparam logic [31:0] ID_VALUE = 32'h4C56_4530;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0600;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0601;
   // The frame length registers keep bits 18:3 only. Every value they can hold
   // is then a multiple of 8 no larger than MAX_FRAME_LEN, so that no fragment
   // inside a frame can take the next high-water index to 2^16.

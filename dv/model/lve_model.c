@@ -129,7 +129,7 @@ static const uint8_t h3_table[WAYS][16] = {
 
 /* REGISTERS */
 #define ID_VALUE          0x4C564530u
-#define VERSION_VALUE     0x00010600u
+#define VERSION_VALUE     0x00010601u
 #define CONFIG_PIPELINES_SHIFT 4
 #define CONFIG_ROLE_SHIFT 8
 #define CONFIG_BEAT_SHIFT 10

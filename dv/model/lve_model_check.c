@@ -1311,7 +1311,7 @@ static void register_cases(void) {
   lve_model_set_role(0);
   lve_model_init(8);
   lve_model_set_beat_bytes(8);
-  check(lve_model_read(LVE_VERSION, &value) && value == 0x00010600u, "VERSION", 0x00010600u,
+  check(lve_model_read(LVE_VERSION, &value) && value == 0x00010601u, "VERSION", 0x00010601u,
         value);
   check(lve_model_read(LVE_ID, &value) && value == 0x4C564530u, "ID", 0x4C564530u, value);
   check(lve_model_read(LVE_CONFIG, &value) && value == 0x2048u, "CONFIG default", 0x2048u, value);
@@ -1329,7 +1329,7 @@ static void register_cases(void) {
   check(!lve_model_read(LVE_CMD_STATUS, &value), "CMD_STATUS not predicted", 0, 1);
 
   /* the register header against the same values */
-  check(LVE_VERSION_VALUE == 0x00010600u, "header VERSION", 0x00010600u, LVE_VERSION_VALUE);
+  check(LVE_VERSION_VALUE == 0x00010601u, "header VERSION", 0x00010601u, LVE_VERSION_VALUE);
   check(LVE_FRAME_LEN_RESET == MAX_FRAME && LVE_FRAME_LEN_MAX == MAX_FRAME &&
             LVE_FRAME_LEN_MIN == 8u && LVE_FRAME_LEN_MASK == 0x7FFF8u,
         "header frame length", MAX_FRAME, LVE_FRAME_LEN_RESET);
@@ -1651,7 +1651,7 @@ static void access_rule_cases(void) {
   check(put(MC_TARGET, 0x101) == 0, "MC_TARGET write before ready", 0, 1);
   lve_model_set_ready(1);
 
-  check(get(LVE_VERSION) == 0x00010600u, "VERSION 1.6", 0x00010600u, get(LVE_VERSION));
+  check(get(LVE_VERSION) == 0x00010601u, "VERSION 1.6.1", 0x00010601u, get(LVE_VERSION));
   check(lve_model_access(1, LVE_VERSION, 1, SECURE, &value) == 1, "VERSION read-only", 1, 0);
   const int unmapped[] = {0x028, 0x02C, 0x04C, 0x06C, 0x0C8, 0x1B8, 0x1BC, 0x400, 0x7FC};
   for (size_t index = 0; index < sizeof(unmapped) / sizeof(unmapped[0]); index++) {
