@@ -8,7 +8,8 @@ rows S1 to S4, the review of the key store protection plan rows K1 to
 K9, the review of the ONU build plan rows O1 to O8, and the review of the
 25G build plan rows G1 to G4, the review of the key derivation and
 message integrity plan rows C1 to C9, and the review of the masked S-box
-plan rows M1 to M6. A code review of the masked units added row M7. Every row below is fixed in the specification
+plan rows M1 to M6. A code review of the masked units added row M7, and a review of the
+RTL of release 1.6 rows E1 to E5. Every row below is fixed in the specification
 (doc/interface.rst) and the design, and names the test or run that covers it.
 The covering tests are make targets, or a case inside one.
 
@@ -530,3 +531,45 @@ The covering tests are make targets, or a case inside one.
        and ``make cone-bug`` (the copy with the old entry, a deliberate test
        bug, fails it); ``test-aes_mask_pipe``, ``test-mc_onu``,
        ``make leakage``, ``make leakage-bugs``
+   * - E1
+     - A 25G transmit port takes twelve two-beat header-error fragments at a
+       beat a cycle and then an encrypted one. Each error decision leaves
+       the CB generator only in a cycle with no tick, so the port falls a
+       cycle behind per fragment, and the encrypted fragment's block 0 is
+       requested past its deadline and dropped.
+     - data loss
+     - Every tick carries whether its beat ends the fragment, and a decision
+       leaves with that tick. The admission model sends fragments taken as
+       received and must find misses with the old pairing.
+     - ``test-ks_sched``, ``test-25g-error_run``, ``make bounds``
+   * - E2
+     - A fragment of 16,384 taken bytes (a length fault with a full last
+       beat, or a header error carrying more bytes) is counted modulo 2^14,
+       so the byte counters lose 16,384 bytes.
+     - serious
+     - The per-fragment byte sums hold the longest frame, 524,280 bytes,
+       which the specification states as the bound of an error fragment.
+     - ``test-combine``, ``test-err_stats``, ``test-top-long_error``
+   * - E3
+     - A zeroize CMD write two or three cycles after a keyed fragment's beat
+       starts the sweep while the fragment updates its mark, so two writes
+       meet on the reuse guard and the guard's assertions fire.
+     - minor
+     - The reuse guards sweep their marks a cycle behind the key store.
+     - ``test-port_ctrl``, ``test-top-zeroize_race``
+   * - E4
+     - An ECC_CTRL write between a session-key scrub visit and the pass
+       pulse three cycles later is not seen as an interval change, and the
+       pass period assertion fires on legal input.
+     - minor
+     - The assertion takes the interval of each spacing at the visit that
+       starts it.
+     - ``test-mc``, ``test-mc_onu``, ``test-onu-scrub_interval``
+   * - E5
+     - An ECC_INJECT write two to four cycles after an accepted zeroize CMD
+       write is cleared when the zeroize reaches the key store, so the next
+       key load is not flipped.
+     - minor
+     - Error injection is disarmed at the zeroize CMD write, and the key
+       store disarms only at a load.
+     - ``test-port_ctrl``, ``test-top-inject_zeroize``
