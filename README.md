@@ -1,6 +1,6 @@
 # Louver-ENC
 
-Release 1.6 (the VERSION register reads 0x00010600).
+Release 1.6.1 (the VERSION register reads 0x00010601).
 
 Louver-ENC is an AES-128 counter-mode encryption engine for the line card of
 a 10 Gb/s symmetric PON OLT. It encrypts every fragment payload of up to eight
@@ -173,10 +173,10 @@ The tools that run each step, with their versions, are listed in
 | `make test-mask_complete_bug` | the non-completeness test on a copy of the RTL in which one share function takes its missing share, which must fail (in `make test`) |
 | `make test-mc-k2fault`, `make test-top-merge_reach`, `make test-25g-merge_reach` | the unit testbench of the management crypto unit on a copy of the RTL with a deliberate K2 fault, which must fail the self-test (in `make test`); merge_worst with the stated merge waits required to be reached (outside CI, fails today, see known issues) |
 
-A clean clone with an empty HOME passed `.ci/run` in 19 minutes 27 seconds
-on an idle machine of 8 cores (`make ci` 1,162 s; `test`: 240 passed, 0
-failed; 173 coverage data files merged; `make link`: 5 passed; `make
-mutants`: 78 rows; `make formal`: 16 jobs).
+A clean clone of release 1.6.1 with an empty HOME passed `.ci/run` in 15
+minutes 42 seconds on an idle machine of 8 cores (`make ci` 936 s; `test`:
+254 passed, 0 failed; 184 coverage data files merged; `make link`: 5
+passed; `make mutants`: 78 rows; `make formal`: 16 jobs).
 
 ## Measured results
 
@@ -184,46 +184,44 @@ Targets are the requirements'. Each figure names the make target and the
 build that measured it (default: 8 ports and 4 pipelines, layout: 2 and 2,
 smoke: 1 and 1, all OLT with 8-byte beats; smoke_masked: the smoke build
 masked; onu: the ONU build, masked; 25g: 4 ports and 5 pipelines with
-16-byte beats). A row says which release's RTL it ran on. The RTL of this
-release differs from release 1.5 in the masked entry, the masked round's
-clear flag, the session-key store's zero row, the FIFO, scheduler and
-session-key store selects, the shared round functions, two timing changes
-in the switch and keystream schedulers, and VERSION. Every figure was
-measured on the final RTL, except where a row names the commit before the
-two timing changes (the layouts of the other units and of the whole build,
-and the gate-level runs). Those two changes touch port control and the
-scheduler only, whose routed netlists of that commit were proved equal to
-the final RTL. The masked units' synthesis, the cone check and the leakage
-test ran on that commit too, whose masked RTL is the final one.
+16-byte beats). A row says which release's RTL it ran on. The RTL of
+release 1.6.1 differs from release 1.6 in five mended faults (the CB
+generator's pairing of a fragment taken as received with its last tick, the
+width of the per-fragment byte sums, the reuse guards' mark sweep, the
+injection disarm at the zeroize CMD write and the session-key scrub's
+assertion bookkeeping), in the register unit's seed ports for the ONU
+layout, and in VERSION. The layouts of all three builds were made anew on
+this RTL, so no ECO script or patch exists for them. A row that names
+release 1.6 or earlier was not run again.
 
 | figure | target | measured | make target, build |
 | --- | --- | --- | --- |
-| Latency, unbackpressured beats | 48 cycles, no variation | 48 min, 48 max over 34,652 beats on both directions; 48 over all 3,169,200 beats of the load run (and over 3,169,360 in the simulator's load run); both with the scrubber at its shortest interval and repairs forced by single flips; release 1.6 | `make test-top-latency TB_TOOL=verilator` and `make load`, default, Verilator |
-| Latency, ONU build (masked), both directions | 48 cycles, no variation | 48 min, 48 max over 1,909 beats, with US bursts after idle gaps; 48 over all 382,855 beats of the ONU load run; both with repairs forced by single flips; release 1.6 | `make test-onu-latency TB_TOOL=verilator` and `make load-onu`, onu, Verilator |
-| Latency, 25G build, both directions | 48 cycles, no variation | 48 min, 48 max over 9,248 beats (9,239 in Verilator); 48 over all 2,243,708 unheld beats of the 25G load run in the simulator and all 2,240,472 in Verilator; release 1.6 | `make test-25g-latency` (also `TB_TOOL=verilator`) and `make load-25g`, 25g, simulator and Verilator |
-| Load: 16 port-directions at line rate, 16-byte fragments, 1,000,000 cycles | no US stall, no deadline miss | 100.0 % of line rate offered on all 16; 0 deadline misses; no US drop; 1,558,971 blocks issued for 1,558,971 needed, every one recorded for the reuse rule and none used twice. In the simulator, with its own random stream: 100.0 % offered on all 16, 0 misses, no US drop, 1,558,960 blocks issued for 1,558,960 needed, all recorded, none used twice; release 1.6 | `make load` (Verilator) and `make load TB_LONG_TOOL=sim` (simulator), default, seed 1 |
-| Load, ONU build (masked): both directions at line rate on 16-byte fragments, US in bursts with gaps, 1,000,000 cycles | no receive stall, no deadline miss | DS (receive) 100.0 % of line rate, US (transmit) 88.9 % offered in bursts separated by idle line words; 0 deadline misses; no DS contract error; 188,748 blocks issued for 188,748 needed, all recorded for the reuse rule; release 1.6, the same figures as releases 1.4 and 1.5 | `make load-onu`, onu, Verilator, seed 1 |
-| Load, 25G build: 8 port-directions at 25 Gb/s on 16-byte fragments, 1,000,000 cycles, with 84 transmit surges after idle gaps, 89 stretches of 8-byte receive fragments at the contract rate and 92 of realigned tails | no receive stall or contract error, no deadline miss, every transmit output at line rate | receive 100.0 % of line rate offered and carried on all 4 ports; transmit 100.6 to 100.7 % offered and carried; 0 deadline misses; no contract error; 2,199,251 blocks issued for 2,199,251 needed, all recorded for the reuse rule. In Verilator (92 surges, 92 dense stretches, 86 realigned tails, its own random stream): receive 100.0 % and transmit 100.7 % offered and carried on all 4 ports, 0 misses, no contract error, 2,194,903 blocks issued for 2,194,903 needed, all recorded; release 1.6, the same figures as release 1.4 in both tools | `make load-25g TB_LONG_TOOL=sim` (simulator) and `make load-25g` (Verilator), 25g, seed 1 |
-| Pipeline occupancy under load | reported | 39.1 % on each of the 4 pipelines (default, both tools) and 19.0 % on the ONU's one masked pipeline; 25G: 44 % on average, 91.2, 69.8, 40.5, 15.5 and 3.4 % on pipelines 0 to 4, which take grants by rank (91.7, 70.2, 40.3, 14.7 and 3.1 % in Verilator); release 1.6 | `make load`, `make load-onu` (Verilator), `make load-25g` (simulator) |
-| Recovery after 10,000 injected input faults | at least 99 % of ports correct at the next fragment | release 1.6: default 17,867 of 17,867 probes correct (100 %) in Verilator and 17,796 of 17,796 in the simulator; onu (masked) 17,724 of 17,724 (100 %); 25g 17,915 of 17,915 (100 %); all 10,000 faults injected in each | `make recovery`, `make recovery-onu` (Verilator), `make recovery TB_LONG_TOOL=sim` and `make recovery-25g TB_LONG_TOOL=sim` (simulator), seed 7 |
+| Latency, unbackpressured beats | 48 cycles, no variation | 48 min, 48 max over 34,652 beats on both directions (34,672 in the simulator); 48 over all 3,169,200 beats of the load run (and over 3,169,360 in the simulator's load run); both with the scrubber at its shortest interval and repairs forced by single flips; release 1.6.1 | `make test-top-latency` (Verilator and simulator) and `make load` (both tools), default |
+| Latency, ONU build (masked), both directions | 48 cycles, no variation | 48 min, 48 max over 1,909 beats (1,908 in the simulator), with US bursts after idle gaps; 48 over all 382,855 beats of the ONU load run (385,769 in the simulator); both with repairs forced by single flips; release 1.6.1 | `make test-onu-latency` and `make load-onu`, onu, Verilator and simulator |
+| Latency, 25G build, both directions | 48 cycles, no variation | 48 min, 48 max over 9,248 beats (9,239 in Verilator); 48 over all 2,243,708 unheld beats of the 25G load run in the simulator and all 2,240,472 in Verilator; release 1.6.1 | `make test-25g-latency` and `make load-25g`, 25g, simulator and Verilator |
+| Load: 16 port-directions at line rate, 16-byte fragments, 1,000,000 cycles | no US stall, no deadline miss | 100.0 % of line rate offered on all 16; 0 deadline misses; no US drop; 1,558,971 blocks issued for 1,558,971 needed, every one recorded for the reuse rule and none used twice. In the simulator, with its own random stream: 100.0 % offered on all 16, 0 misses, no US drop, 1,558,960 blocks issued for 1,558,960 needed, all recorded, none used twice; release 1.6.1 | `make load` (Verilator) and `make load TB_LONG_TOOL=sim` (simulator), default, seed 1 |
+| Load, ONU build (masked): both directions at line rate on 16-byte fragments, US in bursts with gaps, 1,000,000 cycles | no receive stall, no deadline miss | DS (receive) 100.0 % of line rate, US (transmit) 88.9 % offered in bursts separated by idle line words; 0 deadline misses; no DS contract error; 188,748 blocks issued for 188,748 needed, all recorded for the reuse rule. In the simulator: DS 100.0 %, US 89.7 %, 0 misses, 190,219 blocks issued for 190,219 needed, all recorded; release 1.6.1 | `make load-onu` (Verilator) and `make load-onu TB_LONG_TOOL=sim`, onu, seed 1 |
+| Load, 25G build: 8 port-directions at 25 Gb/s on 16-byte fragments, 1,000,000 cycles, with 84 transmit surges after idle gaps, 89 stretches of 8-byte receive fragments at the contract rate and 92 of realigned tails | no receive stall or contract error, no deadline miss, every transmit output at line rate | receive 100.0 % of line rate offered and carried on all 4 ports; transmit 100.6 to 100.7 % offered and carried; 0 deadline misses; no contract error; 2,199,251 blocks issued for 2,199,251 needed, all recorded for the reuse rule. In Verilator (92 surges, 92 dense stretches, 86 realigned tails, its own random stream): receive 100.0 % and transmit 100.7 % offered and carried on all 4 ports, 0 misses, no contract error, 2,194,903 blocks issued for 2,194,903 needed, all recorded; release 1.6.1 | `make load-25g TB_LONG_TOOL=sim` (simulator) and `make load-25g` (Verilator), 25g, seed 1 |
+| Pipeline occupancy under load | reported | 39.1 % on each of the 4 pipelines (default, both tools) and 19.0 % on the ONU's one masked pipeline (19.1 % in the simulator); 25G: 44 % on average, 91.2, 69.8, 40.5, 15.5 and 3.4 % on pipelines 0 to 4, which take grants by rank (91.7, 70.2, 40.3, 14.7 and 3.1 % in Verilator); release 1.6.1 | `make load`, `make load-onu`, `make load-25g`, both tools |
+| Recovery after 10,000 injected input faults | at least 99 % of ports correct at the next fragment | release 1.6.1: default 17,866 of 17,866 probes correct (100 %) in Verilator and 17,796 of 17,796 in the simulator; onu (masked) 17,724 of 17,724 (17,726 of 17,726 in the simulator); 25g 17,904 of 17,904 in the simulator (18,038 of 18,038 in Verilator); all 10,000 faults injected in each | `make recovery`, `make recovery-onu`, `make recovery-25g`, Verilator and `TB_LONG_TOOL=sim`, seed 7 |
 | DS throughput, one port, long encrypted fragments | one beat a cycle | default: one beat a cycle, TREADY never low; 25g: 15,643 of 15,643 beats offered accepted in 16,000 cycles, a beat a cycle, with a block per beat; release 1.4's figures, and both tests pass in this release's CI | `make test-top-throughput`, default; `make test-25g-throughput`, 25g; simulator |
 | Scrub pass at full load | within the specification's bound, 258 (max(N, 7) + 80) cycles | every port's passes within the bound at intervals 16 and 1, with all 16 port-directions at line rate; release 1.5 (CI) | `make test-top-ecc_scrub_rate`, default, simulator (CI) |
 | Key derive, time from the CMD write to done | within 60 cycles more than a key load of the same slot | 52 cycles more (60 against 8), the same with the fragment path idle and at full load; release 1.4's figure, and the test, which requires the bound, passes in this release's CI | `make test-top-mc_timing`, default, simulator |
 | MIC generate and check, time from the CMD write to done | 200 cycles for 48 bytes, 3,400 for 2,048 bytes | 164 cycles for 48 bytes, 2,914 for 2,048 bytes, the same idle and at full load; the unit alone 95 + 22 ceil(n / 16) cycles; release 1.4's figures, and the test, which requires the bounds, passes in this release's CI | `make test-top-mc_timing`, default, simulator; `make test-mc` |
-| Clock, slow corner (ASAP7 RVT, SS), synthesis | 533 MHz (1.876 ns) | release 1.6, met by every build with the synthesis estimate of the layout: default 105 ps, 1,332,790 cells, 334,293 registers, 117 macros; onu (masked) 28 ps, 2,202,455 cells, 79,601 registers, 3 macros; 25g 152 ps, 841,414 cells, 197,187 registers, 71 macros; layout 119 ps, 389,823 cells, 92,591 registers, 30 macros; smoke 60 ps, 201,682 cells, 47,961 registers, 17 macros; smoke_masked 40 ps, 2,205,146 cells, 80,032 registers, 17 macros. The latest paths of both masked builds are in a masked round's stage B. On the commit before the last two timing changes the default build missed by 3 ps (a path from the switch scheduler's write-back register through its forwarding select, 36 levels), and after the first change the 25G build missed by 25 ps (the keystream scheduler's head pointer to its pending count); the final RTL meets on all six | `make synth` with `SYNTH_TOP` as above, each build |
-| Masked units, synthesis alone at 533 MHz | two stages a round at 533 MHz; cells and random bits reported | met: masked S-box +18 ps, masked round +13 ps, masked pipeline +68 ps, masked core +5 ps, generator +371 ps, ONU management unit +23 ps. Cells (registers): masked S-box 9,064 (125) against 165 (16) unmasked; masked round 197,185 (3,735) against 5,350 (846); masked pipeline 1,889,550 (23,914) against 45,244 (5,962); masked core 137,587 (4,596); generator 57,115 (12,779); ONU management unit 145,504 (6,205). Random bits: 1,248 a cycle (768 entry masks, 480 refresh, 24 per S-box layer); release 1.6 | `make mask-synth`, `make mask-figures`, unit tops in `syn/units` |
-| Unmasked pipeline unit with the share functions kept as boundaries, and with the round functions moved into the package | netlist unchanged | byte-identical netlist with and without the keep setting, and before and after the round functions moved: 45,244 cells, 5,962 registers, the same as releases 1.3 to 1.5; release 1.6 | `make mask-unchanged`, layout unit top |
-| Cone check of the synthesized masked units | no output share's cone reaches its own input share; the recombination's cone holds only the last round's state shares; no cone starts at both a key input and a block input | holds: S-box unit 32 + 32 layer registers, round unit 640 layer-1, 512 stage B state and 512 stage B key share registers, pipeline 128 output bits each starting at exactly the four share registers of round 9; entry rule on 24,150 endpoints of the pipeline and 9,382 of the core, 128 key and 128 block bits seen in each, none together; the routed round unit of the ONU layout holds too. The copy with a share function given its missing share fails in the S-box and round units, and the copy with the key added to the block before the split (the entry of release 1.5) fails the entry rule in the pipeline and the core, with 128 endpoints each; release 1.6 | `make cone`, `make cone-bug`, `make cone-layout` |
-| Leakage, fixed versus random, 100,000 blocks a class, two seeds | no point past 4.5 with the same sign in both runs; the deliberate-bug copies must leak | clean: no leaking point, largest pipeline \|t\| 4.81 and 4.13, core 4.14 and 4.25 (31,344 and 89,430 points); entry masks zero: 130 leaking points in the pipeline and 128 in the core; refresh zero: 2 in the pipeline and 11 in the core, on S-box output shares only; release 1.6 | `make leakage`, `make leakage-bugs` |
-| Layout at 533 MHz per unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | release 1.6, met by all 26 units, each with the layout check passed: the 9 units of the layout build (worst setup 154.36 ps, worst hold 7.24 ps), the 9 of the ONU build with the masked round as a unit (206,375 cells, setup 241.06 ps at WC, hold 8.44 ps at WC; worst of the build 1.34 ps hold at WC in the management unit) and the 8 of the 25G build (worst setup 178.77 ps, worst hold 5.91 ps). Port control and the scheduler ran on the final RTL, the other units on the commit before, whose RTL of those units is the same | `make pnr`, `make pnr-onu`, `make pnr-25g` |
-| Layout at 533 MHz, whole layout build | reported | release 1.6 (the commit before the timing changes of port control and the scheduler, proved equal at those units): met, every net routed, no router DRC violation, setup slack 208.29 ps at WC, hold slack 9.80 ps at BC, 4,249 hold buffers in 418,171 cells, 30 macros, layout check passed | `make pnr-whole`, layout |
-| Equivalence of the routed netlists | proved | release 1.6: every routed unit netlist of the three builds proved equal to its RTL (26 units), and the routed port control and scheduler netlists of the commit before also to the final RTL, with no x in any reference (the recipe fails on one). The whole build's routed netlist is not proved: the flat proof gave no answer in its 3,600 s budget. The layout build synthesized with its units kept as modules was proved in parts (the top's logic with the units boxed, then each unit open), 2,012 s | `make pnr`, `make pnr-onu`, `make pnr-25g`, `make eq-layout`, `make eq-hier` |
-| Gate level, from X | one top-level test passes; control outputs known after reset | release 1.6 (the commit before the timing changes, as the whole layout): the synthesized and routed netlists of the whole layout build passed the random test of `test-top-layout` (63,142 checks each) and every control output was known after reset (9,363 checks each) | `make gate`, layout |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover bin | lines 98.2 % (3,115 of 3,172), branches 92.0 % (23,001 of 25,005); 248 of 248 cover bins hit, 9 more marked unreachable with a reason; 26 of 26 cover properties of the RTL hit; release 1.6. The table functions of the share module, which run only at elaboration, are kept out of coverage. The 25G build's data leaves out the AES pipeline, which is the same RTL in every build | `make coverage`, unit tests and smoke, smoke_masked, layout, onu and 25g in Verilator |
-| Mutants | every one killed, at most two waived | 76 of 78 killed; m35 and m88 waived as equivalent, each by its eqy proofs (m88, a fault of the shared `aes_xtime`, on the unmasked round and, at the recombined shares, on the masked round); rows m91 to m96 drawn in this release from the masked pipeline, the masked core branch, the session-key store and the keystream scheduler, all killed; release 1.6 | `make mutants`, `make mutant-proofs` |
-| Formal proofs | pass | 16 of 16 jobs proved in `make formal`, release 1.6. The proofs of the masked S-box and its layers (`make formal-mask`) end undecided and were not run again (see known issues) | `make formal` |
-| Link test, OLT and ONU back to back | every payload back unchanged or counted once as the model predicts; no keystream block repeats; derived keys and MICs agree at both ends | release 1.6, masked ONU against unmasked OLT, the ONU seeded before its first key command: 2 seeds pass in Verilator and in the simulator, with both ends' unicast keys derived from one session key (no data key written at either end), traffic through a switch onto a derived key, a MIC made at one end checked ok at the other and a flipped message bit refused there; the deliberate direction-bit bug on a copy of the RTL is caught | `make link`, smoke and onu |
-| Murphi models | no error within 5 minutes | 5 runs, no error, the longest 96 s (5.7 million states), run for this release on an idle machine; the models are unchanged | `make model` |
+| Clock, slow corner (ASAP7 RVT, SS), synthesis | 533 MHz (1.876 ns) | release 1.6.1, met by every build with the synthesis estimate of the layout, with no flip-flop left untimed in any: default 74 ps, 1,337,373 cells, 335,437 registers, 117 macros; onu (masked) 35 ps, 2,203,270 cells, 79,738 registers, 3 macros; 25g 113 ps, 840,250 cells, 197,919 registers, 71 macros; layout 125 ps, 392,076 cells, 92,876 registers, 30 macros; smoke 85 ps, 202,944 cells, 48,105 registers, 17 macros; smoke_masked 63 ps, 2,210,290 cells, 80,176 registers. The latest paths of both masked builds are in a masked round's stage B | `make synth` with `SYNTH_TOP` as above, each build |
+| Masked units, synthesis alone at 533 MHz | two stages a round at 533 MHz; cells and random bits reported | met: masked S-box +18 ps, masked round +13 ps, masked pipeline +68 ps, masked core +5 ps, generator +371 ps, ONU management unit +23 ps. Cells (registers): masked S-box 9,064 (125) against 165 (16) unmasked; masked round 197,185 (3,735) against 5,350 (846); masked pipeline 1,889,550 (23,914) against 45,244 (5,962); masked core 137,587 (4,596); generator 57,115 (12,779); ONU management unit 145,504 (6,205). Random bits: 1,248 a cycle (768 entry masks, 480 refresh, 24 per S-box layer); release 1.6.1 | `make mask-synth`, `make mask-figures`, unit tops in `syn/units` |
+| Unmasked pipeline unit with the share functions kept as boundaries, and with the round functions moved into the package | netlist unchanged | byte-identical netlist with and without the keep setting, and before and after the round functions moved: 45,244 cells, 5,962 registers, the same as releases 1.3 to 1.5; release 1.6.1 | `make mask-unchanged`, layout unit top |
+| Cone check of the synthesized masked units | no output share's cone reaches its own input share; the recombination's cone holds only the last round's state shares; no cone starts at both a key input and a block input | holds: S-box unit 32 + 32 layer registers, round unit 640 layer-1, 512 stage B state and 512 stage B key share registers, pipeline 128 output bits each starting at exactly the four share registers of round 9; entry rule on 24,150 endpoints of the pipeline and 9,382 of the core, 128 key and 128 block bits seen in each, none together; the routed round unit of the ONU layout holds too. The copy with a share function given its missing share fails in the S-box and round units, and the copy with the key added to the block before the split (the entry of release 1.5) fails the entry rule in the pipeline and the core, with 128 endpoints each; release 1.6, not run again, whose masked RTL is that of release 1.6.1 | `make cone`, `make cone-bug`, `make cone-layout` |
+| Leakage, fixed versus random, 100,000 blocks a class, two seeds | no point past 4.5 with the same sign in both runs; the deliberate-bug copies must leak | clean: no leaking point, largest pipeline \|t\| 4.81 and 4.13, core 4.14 and 4.25 (31,344 and 89,430 points); entry masks zero: 130 leaking points in the pipeline and 128 in the core; refresh zero: 2 in the pipeline and 11 in the core, on S-box output shares only; release 1.6, not run again, whose masked RTL is that of release 1.6.1 | `make leakage`, `make leakage-bugs` |
+| Layout at 533 MHz per unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | release 1.6.1, met by all 27 units, each with the layout check passed: the 9 units of the layout build (worst setup 122.37 ps, worst hold 7.06 ps), the 10 of the ONU build with the masked round and the mask generator as units (the register unit with its seed path at its ports; worst setup 160.04 ps, worst hold 1.34 ps at WC in the management unit) and the 8 of the 25G build (worst setup 137.69 ps, worst hold 4.99 ps) | `make pnr`, `make pnr-onu`, `make pnr-25g` |
+| Layout at 533 MHz, whole layout build | reported | release 1.6.1: met, every net routed, no router DRC violation, setup slack 211.41 ps at WC, hold slack 4.76 ps at BC, 3,428 hold buffers in 422,013 cells, 30 macros, layout check passed | `make pnr-whole`, layout |
+| Equivalence of the routed netlists | proved | release 1.6.1: every routed unit netlist of the three builds (27 units) and the routed netlist of the whole layout build (30 macros compared at their pins) proved equal to its RTL, with no x in any reference (the recipe fails on one). The layout build synthesized with its units kept as modules was also proved in parts (the top's logic with the units boxed, then each unit open), 1,808 s | `make pnr`, `make pnr-onu`, `make pnr-25g`, `make pnr-whole`, `make eq-hier` |
+| Gate level, from X | one top-level test passes; control outputs known after reset | release 1.6.1: the synthesized and routed netlists of the whole layout build passed the random test of `test-top-layout` (63,146 checks each) and every control output was known after reset (9,363 checks each) | `make gate`, layout |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover bin | lines 98.3 % (3,146 of 3,202), branches 92.4 % (23,354 of 25,288); 248 of 248 cover bins hit, 7 more marked unreachable with a reason; 26 of 26 cover properties of the RTL hit; release 1.6.1. A deadline outcome on a port-direction that keeps the rate contract is an error of the scoreboard, not a bin. The table functions of the share module, which run only at elaboration, are kept out of coverage. The 25G build's data leaves out the AES pipeline, which is the same RTL in every build | `make coverage`, unit tests and smoke, smoke_masked, layout, onu and 25g in Verilator |
+| Mutants | every one killed, at most two waived | 76 of 78 killed; m35 and m88 waived as equivalent, each by its eqy proofs (m88, a fault of the shared `aes_xtime`, on the unmasked round and, at the recombined shares, on the masked round), all three proofs run again on this RTL; release 1.6.1 | `make mutants`, `make mutant-proofs` |
+| Formal proofs | pass | 16 of 16 jobs proved in `make formal`, release 1.6.1. The proofs of the masked S-box and its layers (`make formal-mask`) end undecided and were not run again (see known issues) | `make formal` |
+| Link test, OLT and ONU back to back | every payload back unchanged or counted once as the model predicts; no keystream block repeats; derived keys and MICs agree at both ends | release 1.6.1, masked ONU against unmasked OLT, the ONU seeded before its first key command: 2 seeds pass in Verilator and in the simulator, with both ends' unicast keys derived from one session key (no data key written at either end), traffic through a switch onto a derived key, a MIC made at one end checked ok at the other and a flipped message bit refused there; the deliberate direction-bit bug on a copy of the RTL is caught | `make link`, smoke and onu |
+| Murphi models | no error within 5 minutes | release 1.6: 5 runs, no error, the longest 96 s (5.7 million states); not run again, because the models are unchanged | `make model` |
 
 The Murphi models model the OLT's 10G roles only.
 
@@ -239,19 +237,6 @@ Each line is a miss, a part not yet built or a weakness we know of.
   cannot see. They run outside CI. The merge unit test replays the worst
   sequence directly and reaches both waits, and merge_worst checks in CI
   that no wait passes its bound.
-- The routed netlist of the whole layout build is not proved equal to its
-  RTL. The flat proof gave no answer within its 3,600 s budget at a load
-  average of about 30, after the checker dropped the stages of synthesis as
-  hints, and it was not tried again on an idle machine. `make eq-hier`
-  proves a synthesis of the same RTL that keeps seven units as modules, in
-  parts, and the routed netlist passed the gate-level runs, but neither is a
-  proof of that netlist. The unit layouts are each proved.
-- The whole layout, its gate-level runs and the units of the three builds
-  other than port control and the scheduler were laid out on the commit
-  before the last two timing changes (the switch scheduler's compares made on
-  every forwarding source, the keystream scheduler's slack formed before the
-  head select). Those two units' routed netlists of that commit were proved
-  equal to the final RTL, in each build, and laid out again on it.
 - No mutant row comes from `lve_mc_unit`, because no operator of the
   table's fixed list applies to its port selects. m93, a fault that keeps
   the masked core's input registers loaded after the round took them,
@@ -293,6 +278,23 @@ Each line is a miss, a part not yet built or a weakness we know of.
   includes the ONU's roles, the scrubber, repairs, poisoning or the merge's
   transmit age rule; those rules were checked by the unit and top-level tests
   and by the merge search `dv/unit/port_ctrl/merge_wait.c` (`make bounds`).
+  The pipeline model clears the reuse guards' marks in the cycle of the key
+  store's zeroize sweep, while the RTL clears them one cycle later, so that
+  the fragment just ahead of a zeroize updates its mark first. The model was
+  not changed for that rule, and the port control unit test and
+  `zeroize_race` check it instead.
+- No unit testbench holds the register unit's ECC block, so the disarm of
+  error injection at an accepted zeroize CMD write is tested at the top level
+  only (`inject_zeroize`).
+- The specification gives the session-key scrub's pass length but not how
+  long after a pass's last visit SK_PASSES counts it (about 8 cycles in the
+  RTL).
+- The synthesis timing gate reads the closing note and the clock warnings of
+  synthesis by their text (tools/tools.mk). A new wording of those messages
+  fails every gated target until the gate follows it.
+- The management unit's testbench runs the smoke, ONU and 25G
+  configurations, none with the default build's 1,024 session-key rows, so
+  its cases, the scrub interval changes among them, do not run on that store.
 - The burst test changes no frame length in the middle of a frame and
   combines no burst error with a header, descriptor or length fault on the
   same fragment.
@@ -353,15 +355,16 @@ Each line is a miss, a part not yet built or a weakness we know of.
   the self-test runs under them on public vectors.
 - The masked round's stage B has little margin. On this release's RTL the
   synthesis estimate meets 533 MHz with 13 ps in the round unit, 5 ps in the
-  masked core unit and 28 ps in the ONU build (`make mask-synth`, `make
+  masked core unit and 35 ps in the ONU build (`make mask-synth`, `make
   synth`), against 58 ps for the round unit in release 1.5, and a release
   1.5 timing of the same path with ideal clocks and wires (`make
   mask-stages`, not rerun) missed by 12 ps. The linear steps after layer 2
   can move behind the register if a layout misses there.
 - The synthesis estimate of a whole build moves by up to about 100 ps with
-  changes in other units: the last two timing changes took the default build
-  from -3 to +105 ps, and the first of them took the 25G build from +70 to
-  -25 ps on a path whose RTL had not changed.
+  changes in other units. In release 1.6 one timing change took the 25G
+  build from +70 to -25 ps on a path whose RTL had not changed, and
+  this release's mends moved the default build from 105 to 74 ps and the 25G
+  build from 152 to 113 ps.
 
 ## Repository
 
