@@ -814,14 +814,12 @@ Timing
 ------
 
 ``make synth`` synthesizes the default build at the ASAP7 slow corner (RVT,
-SS) against ``syn/lve.sdc``. The last run, on this release's RTL with the
-build roles, gave 1,296,727 cells, 325,924 of them registers, and 104 macros
-(8 ``fakeram_256x128``, 32 ``fakeram_256x64``, 48 ``fakeregfile_128x64`` and
-16 ``fakeregfile_64x64``, as before key store protection), and met the
-1.876 ns clock with 98 ps to spare by the synthesis tool's estimate of the
-layout, with no warning in its log. Its latest path runs from the cycle
-counter of the register block into a pending count of the keystream
-scheduler. Release 1.1 gave 1,296,013 cells and 92 ps, with its latest path
+SS) against ``syn/lve.sdc``. The run on the RTL of release 1.6.1 gave
+1,337,373 cells, 335,437 of them registers, and 117 macros, and met the
+1.876 ns clock with 74 ps to spare by the synthesis tool's estimate of the
+layout. An earlier run with the build roles gave 1,296,727 cells and 98 ps,
+with its latest path from the cycle counter of the register block into a
+pending count of the keystream scheduler. Release 1.1 gave 1,296,013 cells and 92 ps, with its latest path
 from the select stage of a port control pipeline into the read register of
 the key store's check RAM. The layout build's timing after the router is under "Layout"
 below.
@@ -1055,70 +1053,56 @@ Results
 ~~~~~~~
 
 The unit rows come from ``make pnr`` and the whole row from ``make
-pnr-whole``, on the RTL of release 1.6. Port control and the scheduler ran
-on the final RTL, after their compares were restructured for timing, and
-the other units and the whole build on the commit before, whose RTL of
-those units is the same. Slack is after extraction of the routed layout, in
-ps, the worst at each corner. Total negative slack is 0 in every run, and
-every net is routed. Wall time is that of the flow alone, with 1 to 3
-threads, while other layouts, synthesis and Verilator runs shared the
-machine at a load average of up to 40. The router of the whole build was
-killed once for memory, and the flow was resumed at the detailed route, so
-its wall time is the sum of both parts.
+pnr-whole``, all on the RTL of release 1.6.1. Slack is after extraction of
+the routed layout, in ps, the worst at each corner. Total negative slack is
+0 in every run, and every net is routed. Wall time is that of the flow
+alone, with 8 threads and one or two other layouts on the machine.
 
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
 run         cells    macros  setup WC  hold WC  setup BC  hold BC  DRC   hold  core area    wall
                                                                          bufs  (um^2)       (s)
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
-intake      3,876    0       154.36    7.52     855.12    8.96     0     42    1,185.1      192
-port_ctrl   44,501   11      248.05    18.43    858.12    12.70    0     1036  29,803.9     536
-cb_gen      16,614   0       441.97    33.20    970.08    17.55    0     0     5,731.7      199
-ks_sched    12,035   0       465.60    18.79    972.43    10.18    0     77    3,436.0      69
-aes_pipe    47,124   0       362.03    8.00     1,119.26  8.28     0     343   16,110.5     257
-combine     35,815   2       660.00    37.62    1,082.77  14.54    0     48    13,485.5     172
-err_stats   22,899   0       233.43    26.22    866.94    16.55    0     30    9,249.4      242
-regs        9,595    0       212.93    10.85    668.35    7.24     0     139   2,948.2      114
-mc          19,318   4       372.42    12.90    956.20    8.71     0     217   13,567.1     156
-whole       418,171  30      208.29    13.65    638.54    9.80     0     4249  185,110.7    1786
+intake      3,870    0       144.58    7.06     840.91    7.40     0     60    1,196.3      37
+port_ctrl   44,063   11      194.63    17.23    825.37    12.72    0     481   29,803.9     83
+cb_gen      16,816   0       418.16    44.28    962.70    19.86    0     0     5,772.6      39
+ks_sched    12,035   0       465.60    18.79    972.43    10.18    0     77    3,436.0      35
+aes_pipe    47,124   0       362.03    8.00     1,119.26  8.28     0     343   16,110.5     58
+combine     35,778   2       461.39    38.61    1,005.50  16.43    0     56    13,504.3     50
+err_stats   23,960   0       122.37    25.01    795.64    19.27    0     12    9,463.6      55
+regs        9,583    0       232.58    10.92    698.35    8.33     0     107   2,977.6      42
+mc          19,318   4       372.42    12.90    956.20    8.71     0     217   13,567.1     50
+whole       422,013  30      211.41    5.36     641.10    4.76     0     3428  186,414.1    311
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
 
 Every run meets every criterion, and the layout check passed on all 9 units
 and on the whole build. Before the hold repair the AES pipeline had 6 misses
-at BC (input to register, the worst -1.45 ps), the register unit 4 (the
-worst -0.61 ps) and port control 2 (register to macro, -5.31 ps). The
-management unit's 4 macros are 3 for its 256 session rows and the message
-buffer. The statistics unit holds the 49 clock gates of the layout build,
-which the flow and the equivalence check take with no setting of their own.
+at BC (input to register, the worst -1.45 ps) and the register unit 9 (the
+worst -0.76 ps). The management unit's 4 macros are 3 for its 256 session
+rows and the message buffer. The statistics unit holds the 49 clock gates of
+the layout build, which the flow and the equivalence check take with no
+setting of their own.
 
-The whole build synthesized to 387,650 cells (met with 90 ps by the
-synthesis estimate). Before the hold repair it had 162 hold misses at BC
-(137 input to register, 24 register to register, 1 register to macro), the
-worst -15.20 ps, and the repair added 4,249 hold buffers, 1.0 % of its
-cells. At most 2.3 % of a unit's cells are hold buffers (port control).
+The whole build synthesized to 392,076 cells (met with 125 ps by the
+synthesis estimate). Before the hold repair it had 54 hold misses at BC, all
+input to register, the worst -12.37 ps, and the repair added 3,428 hold
+buffers, 0.8 % of its cells. At most 1.6 % of a unit's cells are hold
+buffers (the intake).
 
-The flat equivalence proof of the routed whole netlist gave no answer
-within its budget of 3,600 s (``make eq-layout``, at a load average of about
-30, where the checker dropped the stages of synthesis as hints after about
-180 s). ``make eq-hier`` instead proves the layout build in parts: a
-synthesis of its own that keeps intake, CB generator, combine, port
-control, scheduler, self-test and statistics as modules, with the top's own
-logic proved with all 17 of their instances as black boxes and each unit
-proved open with the others boxed. The AES pipeline, the management unit
-and the register unit take type parameters, which the reference writer
-cannot box, so they are open in every part. Every part passed (2,012 s in
-all). That proves the kept-hierarchy netlist, not the routed one, and the
-unit layout runs are not part of it. The routed whole netlist is therefore
-checked by simulation only (``make gate``, below), and its proof is listed
-as a known issue. The hierarchical proof and the layout ran on the commit
-before the timing changes of port control and the scheduler. The routed
-unit netlists of port control and the scheduler of that commit, in all
-three builds, were proved equal to the final RTL, so the final RTL of both
-units is equal to that of the commit before.
+The equivalence check proved the routed whole netlist equal to its RTL in
+the flat proof that ``make pnr-whole`` runs after the flow, with its 30
+macros compared at their pins. ``make eq-hier`` proves the layout build in
+parts as well: a synthesis of its own that keeps intake, CB generator,
+combine, port control, scheduler, self-test and statistics as modules, with
+the top's own logic proved with all 17 of their instances as black boxes
+and each unit proved open with the others boxed. The AES pipeline, the
+management unit and the register unit take type parameters, which the
+reference writer cannot box, so they are open in every part. Every part
+passed on the RTL of release 1.6.1 (1,808 s in all).
 
 ``make gate`` on the synthesized netlist and with ``GATE_NETLIST`` set to the
 routed netlist of the whole build passed both runs on each: the random test
-of ``test-top-layout`` (seed 3, 63,142 checks, 103 s and 68 s) and the reset
-check (9,363 checks).
+of ``test-top-layout`` (seed 3, 63,146 checks) and the reset check (9,363
+checks).
 
 The same targets on the RTL of release 1.1, with the blockage, also met every
 criterion: the whole build with 396,650 cells, setup slack 192.07 ps at WC,
@@ -1182,39 +1166,42 @@ unit top              direction  ONU cells in synthesis, DS and US
                                  delay-line register files)
 ====================  =========  ==================================
 
-The rows come from ``make pnr-onu`` on the RTL of release 1.6, port control
-and the scheduler on the final RTL and the other units on the commit before,
-with the same columns as the table above. The masked round unit is
-described under "Layout units" below.
+The rows come from ``make pnr-onu`` on the RTL of release 1.6.1, with the
+same columns as the table above. The masked round unit is described under
+"Layout units" below. The register unit's top brings the seed path to its
+ports (``seeded_i``, ``seed_take_o`` and ``seed_o``), so that the KEY and
+SEED registers and the management request stay in its netlist. The mask
+generator (``rng``) is a unit of the ONU build alone.
 
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
 run         cells    macros  setup WC  hold WC  setup BC  hold BC  DRC   hold  core area    wall
                                                                          bufs  (um^2)       (s)
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
-intake      3,839    0       230.04    4.76     867.08    6.08     0     21    1,185.1      73
-port_ctrl   38,206   0       237.29    24.50    751.96    11.18    0     68    13,636.4     508
-cb_gen      16,721   0       447.11    32.91    967.95    19.47    0     0     5,731.7      140
-ks_sched    5,511    0       395.34    25.36    1,016.95  15.30    0     0     1,599.0      56
-combine     35,815   2       660.00    37.62    1,082.77  14.54    0     48    13,485.5     177
-err_stats   11,698   0       220.46    29.07    869.29    18.59    0     0     4,681.0      80
-regs        6,878    0       199.66    16.95    649.89    13.27    0     89    2,094.4      65
-mc          154,513  1       271.82    1.34     970.02    5.22     0     3012  45,083.2     328
-mask_round  206,375  0       241.06    8.44     1,013.91  10.48    0     3711  49,149.6     1241
+intake      3,857    0       188.49    6.08     845.82    7.65     0     35    1,196.3      37
+port_ctrl   38,414   0       160.04    19.93    845.63    9.92     0     118   13,636.4     75
+cb_gen      16,903   0       409.40    39.37    957.56    19.33    0     2     5,772.6      41
+ks_sched    5,511    0       395.34    25.36    1,016.95  15.30    0     0     1,599.0      30
+combine     35,778   2       461.39    38.61    1,005.50  16.43    0     56    13,504.3     59
+err_stats   12,316   0       199.47    29.18    834.78    19.62    0     6     4,788.8      36
+regs        9,039    0       216.71    11.98    662.25    7.98     0     119   2,803.4      33
+mc          154,513  1       271.82    1.34     970.02    5.22     0     3012  45,083.2     123
+mask_round  206,375  0       241.06    8.44     1,013.91  10.48    0     3711  49,149.6     160
+rng         63,029   0       961.62    51.44    1,191.96  16.40    0     214   24,110.9     70
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
 
-Every run meets every criterion, and the layout check passed on all 9
-units. The masked round had 1,208 hold misses at BC before the repair and
-the management unit 850, all from inputs to registers (the worst -17.71 ps
-and -22.08 ps), and at most 1.9 % of a unit's cells are hold buffers (the
-management unit, whose masked core makes it about ten times the size of
-release 1.4's). Its hold slack at WC is the smallest of every run, 1.34 ps.
-The management unit's one macro is the message buffer,
-because its one session row is kept in flops. Port control has no macro, because its
-RAMs are small enough for the flop form of the RAM wrappers. The combine
-unit synthesizes to the same netlist as the layout build's DS combine unit,
-because the transmit sizes of both roles are equal, so its row repeats that
-one. The CB generator differs from the layout build's DS one only in the
-direction bit of the counter block.
+Every run meets every criterion, and the layout check passed on all 10
+units. The masked round had 1,208 hold misses at BC before the repair, the
+management unit 850 and the register unit 27, all from inputs to registers
+(the worst -17.71 ps, -22.08 ps and -1.33 ps), and at most 1.9 % of a
+unit's cells are hold buffers (the management unit, whose masked core makes
+it about ten times the size of release 1.4's). Its hold slack at WC is the
+smallest of every run, 1.34 ps. The management unit's one macro is the
+message buffer, because its one session row is kept in flops. Port control
+has no macro, because its RAMs are small enough for the flop form of the RAM
+wrappers. The combine unit synthesizes to the same netlist as the layout
+build's DS combine unit, because the transmit sizes of both roles are equal,
+so its row repeats that one. The CB generator differs from the layout
+build's DS one only in the direction bit of the counter block.
 
 The equivalence check proved every routed netlist equal to its RTL, with no
 x in any reference.
@@ -1233,34 +1220,32 @@ transmit direction (DS), whose delay FIFO and ring go to 5 register files,
 and the intake stays on US, whose window contract and 24-entry storage are
 new.
 
-The rows come from ``make pnr-25g`` on the RTL of release 1.6, port control
-and the scheduler on the final RTL and the other units on the commit before,
-with the same columns as the tables above. The register unit's die is
-sized at 30 % utilization (``syn/pnr.mk``), because at the default 40 % its
-2,789 ports found only 2,536 pin positions on the die's edge.
+The rows come from ``make pnr-25g`` on the RTL of release 1.6.1, with the
+same columns as the tables above. The register unit's die is sized at 30 %
+utilization (``syn/pnr.mk``), because at the default 40 % its 2,789 ports
+found only 2,536 pin positions on the die's edge.
 
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
 run         cells    macros  setup WC  hold WC  setup BC  hold BC  DRC   hold  core area    wall
                                                                          bufs  (um^2)       (s)
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
-intake      4,333    0       178.77    6.18     865.72    8.30     0     39    1,316.8      189
-port_ctrl   44,501   11      248.05    18.43    858.12    12.70    0     1036  29,803.9     536
-cb_gen      19,656   0       375.08    41.32    935.39    20.94    0     2     6,759.3      202
-ks_sched    36,061   0       184.58    18.45    830.97    12.05    0     220   10,867.4     164
-combine     20,639   5       556.99    40.82    1,094.64  16.78    0     14    9,936.9      200
-err_stats   45,790   0       240.55    22.40    867.03    14.29    0     70    18,481.0     318
-regs        12,119   0       232.40    7.32     704.91    5.91     0     192   4,871.3      128
-mc          22,542   7       354.25    13.46    989.30    10.98    0     89    20,100.7     187
+intake      4,386    0       208.39    7.20     863.69    6.81     0     75    1,330.6      38
+port_ctrl   44,063   11      194.63    17.23    825.37    12.72    0     481   29,803.9     85
+cb_gen      19,819   0       420.05    42.92    961.15    17.33    0     0     6,839.4      46
+ks_sched    36,061   0       184.58    18.45    830.97    12.05    0     220   10,867.4     62
+combine     20,743   5       320.77    30.36    1,033.93  17.45    0     18    9,985.4      46
+err_stats   48,544   0       137.69    22.76    800.46    16.30    0     63    19,117.8     60
+regs        12,255   0       172.79    9.36     643.06    4.99     0     157   4,935.6      34
+mc          22,542   7       354.25    13.46    989.30    10.98    0     89    20,100.7     44
 ==========  =======  ======  ========  =======  ========  =======  ====  ====  ===========  ====
 
 Every run meets every criterion, and the layout check passed on all 8
-units. Only the register unit had a hold miss at BC before the repair (1,
--0.12 ps), and at most 2.3 % of a unit's cells are hold buffers (port
-control). The management unit's
-7 macros are 6 for the 512 session rows and the message buffer. The
-equivalence check proved every routed netlist equal to its RTL, with no x
-in any reference. Wall times were taken while synthesis, simulations and CI
-runs shared the machine.
+units. Only the register unit had hold misses at BC before the repair (60,
+from inputs to registers, the worst -3.62 ps), and at most 1.7 % of a
+unit's cells are hold buffers (the intake). The management unit's 7 macros
+are 6 for the 512 session rows and the message buffer. The equivalence
+check proved every routed netlist equal to its RTL, with no x in any
+reference.
 
 Synthesis warnings
 ------------------
@@ -2218,7 +2203,7 @@ generator's output register, so both stages are timed from register to
 register as in the pipeline.
 
 Every masked unit, and the ONU's management unit with its masked core,
-meets 533 MHz at the slow corner (``make mask-synth``, release 1.6):
+meets 533 MHz at the slow corner (``make mask-synth``, release 1.6.1):
 
 ========================  ==========  ===============================================================
 Unit                      Slack (ps)  Latest path (start to end)
@@ -2282,7 +2267,7 @@ generator               57,115     12,779     9,657       12,777
 ONU management unit     145,504    6,205      18,049      6,203
 ======================  =========  =========  ==========  =============================================
 
-The rows are release 1.6's (``make mask-synth`` on its RTL).
+The rows are release 1.6.1's (``make mask-synth`` on its RTL), the same as release 1.6's.
 
 - The eight share modules of one S-box held 8,584 cells in release 1.5, about 1,070 each,
   so a masked S-box is some 8,900 cells against 150 for the unmasked one.
@@ -2303,8 +2288,8 @@ The ONU build lays out one masked round as a unit (``mask_round`` in
 management unit are synthesized and timed whole (``make mask-synth``), and the
 management unit is also laid out as a unit, as in release 1.4.
 
-The round unit went through the router on the RTL of release 1.6
-(``make pnr-onu``, on 2 threads of a shared machine), and its routed netlist
+The round unit went through the router on the RTL of release 1.6.1
+(``make pnr-onu``, on 8 threads), and its routed netlist
 was proved equal to its RTL:
 
 =================================  ==========================
@@ -2317,7 +2302,7 @@ WC hold, worst                     +8.44 ps
 BC setup, worst                    +1,013.91 ps
 BC hold, worst                     +10.48 ps
 unrouted nets, DRC violations      0, 0
-layout, floorplan to final report  1,241 s
+layout, floorplan to final report  160 s
 =================================  ==========================
 
 Before the repair, 1,208 inputs to registers missed hold at BC by up to
