@@ -242,6 +242,19 @@ module lve_combine_check #(
   bit                    frag_cut;
   logic          [127:0] current_block;
 
+  // Payload beat of a fragment
+  function automatic lve_beat_t payload_beat(int index, int beats, int length);
+    lve_beat_t input_beat;
+    input_beat = '0;
+    input_beat.data = random_payload();
+    input_beat.keep = (index == beats - 1 && length % LANES != 0) ?
+        low_mask(length % LANES) : low_mask(LANES);
+    input_beat.first = (index == 0);
+    input_beat.record = REC_W'(frag_decision.record);
+    input_beat.odd = HALF_BLOCKS && index % 2 == 1;
+    return input_beat;
+  endfunction
+
   function automatic bit long_due();
     return long_started < LONG_KINDS
         && (TRANSMIT ? cycle >= STALL_STOP + SETTLE : packets >= PACKETS / 2);
@@ -302,13 +315,7 @@ module lve_combine_check #(
 
     for (int index = 0; index < beats; index++) begin
       lve_beat_t input_beat;
-      input_beat = '0;
-      input_beat.data = random_payload();
-      input_beat.keep = (index == beats - 1 && length % LANES != 0) ?
-          low_mask(length % LANES) : low_mask(LANES);
-      input_beat.first = (index == 0);
-      input_beat.record = REC_W'(frag_decision.record);
-      input_beat.odd = HALF_BLOCKS && index % 2 == 1;
+      input_beat = payload_beat(index, beats, length);
       if (index == beats - 1) begin
         input_beat.last = 1'b1;
         input_beat.len_err = (kind inside {LONG_CUT_SENT, LONG_CUT_DROPPED});
@@ -398,13 +405,7 @@ module lve_combine_check #(
 
     for (int index = 0; index <= cut_at && index < beats; index++) begin
       lve_beat_t input_beat;
-      input_beat = '0;
-      input_beat.data = random_payload();
-      input_beat.keep = (index == beats - 1 && length % LANES != 0) ?
-          low_mask(length % LANES) : low_mask(LANES);
-      input_beat.first = (index == 0);
-      input_beat.record = REC_W'(frag_decision.record);
-      input_beat.odd = HALF_BLOCKS && index % 2 == 1;
+      input_beat = payload_beat(index, beats, length);
       if (contract && index == cut_at) begin
         input_beat.contract = 1'b1;
         input_beat.keep = '0;
