@@ -544,10 +544,10 @@ average of about 18. We kept Verilator's default optimization level for the
 unit tests. At ``-O0`` the largest file compiled in 88 s instead of 141 s,
 but a seed ran 44 s instead of 6 s.
 
-``.ci/run`` on a clean clone with an empty HOME took 942 s for release
-1.6.1 on an idle machine of 8 cores: ``make ci`` 936 s, test 934 s (254
-results), coverage 936 s, link 425 s, lint 381 s, formal 369 s, mutants
-58 s and elab 11 s, side by side. It took 1,167 s for release
+``.ci/run`` on a clean clone with an empty HOME took 905 s for release
+1.6.1 on an idle machine of 8 cores: ``make ci`` 902 s, test 882 s (254
+results), coverage 902 s, link 357 s, formal 354 s, lint 167 s, mutants
+45 s and elab 27 s, side by side. It took 1,167 s for release
 1.6 on an idle machine of 8 cores, the first idle measurement since release
 1.2: ``make ci`` 1,162 s, test 1,161 s (240 results), coverage 1,162 s,
 link 519 s, formal 478 s, lint 267 s, mutants 71 s and elab 44 s, side by

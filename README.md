@@ -174,7 +174,7 @@ The tools that run each step, with their versions, are listed in
 | `make test-mc-k2fault`, `make test-top-merge_reach`, `make test-25g-merge_reach` | the unit testbench of the management crypto unit on a copy of the RTL with a deliberate K2 fault, which must fail the self-test (in `make test`); merge_worst with the stated merge waits required to be reached (outside CI, fails today, see known issues) |
 
 A clean clone of release 1.6.1 with an empty HOME passed `.ci/run` in 15
-minutes 42 seconds on an idle machine of 8 cores (`make ci` 936 s; `test`:
+minutes 5 seconds on an idle machine of 8 cores (`make ci` 902 s; `test`:
 254 passed, 0 failed; 184 coverage data files merged; `make link`: 5
 passed; `make mutants`: 78 rows; `make formal`: 16 jobs).
 
