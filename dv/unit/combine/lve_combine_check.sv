@@ -242,6 +242,16 @@ module lve_combine_check #(
   bit                    frag_cut;
   logic          [127:0] current_block;
 
+  // Take the next record for the fragment of frag_decision and clear its sums
+  function automatic void take_record();
+    next_record = (next_record + 1) % RECORDS;
+    record_credits--;
+    frag_class = frag_decision.err;
+    frag_sent = 0;
+    frag_dropped = 0;
+    frag_cut = 1'b0;
+  endfunction
+
   // Payload beat of a fragment
   function automatic lve_beat_t payload_beat(int index, int beats, int length);
     lve_beat_t input_beat;
@@ -303,12 +313,7 @@ module lve_combine_check #(
         frag_decision.err = ERR_DESC;
       end
     endcase
-    next_record = (next_record + 1) % RECORDS;
-    record_credits--;
-    frag_class = frag_decision.err;
-    frag_sent = 0;
-    frag_dropped = 0;
-    frag_cut = 1'b0;
+    take_record();
     long_frag = 1'b1;
     long_taken = length;
     kind_counts[kind.name()]++;
@@ -396,12 +401,7 @@ module lve_combine_check #(
       frag_decision.action = ACT_DROP;
       frag_decision.err = lve_err_e'($urandom_range(7, 1));
     end
-    next_record = (next_record + 1) % RECORDS;
-    record_credits--;
-    frag_class = frag_decision.err;
-    frag_sent = 0;
-    frag_dropped = 0;
-    frag_cut = 1'b0;
+    take_record();
 
     for (int index = 0; index <= cut_at && index < beats; index++) begin
       lve_beat_t input_beat;
