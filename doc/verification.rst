@@ -548,7 +548,7 @@ but a seed ran 44 s instead of 6 s.
 1.6.1 on an idle machine of 8 cores: ``make ci`` 902 s, test 882 s (254
 results), coverage 902 s, link 357 s, formal 354 s, lint 167 s, mutants
 45 s and elab 27 s, side by side. A second clean clone of the same commit
-took 2,041 s on another machine of 8 cores: ``make ci`` 2,041 s, test 2,016 s
+passed on another machine of 8 cores: ``make ci`` 2,041 s, test 2,016 s
 (254 results), coverage 2,040 s, link 856 s, formal 787 s, lint 397 s,
 mutants 115 s and elab 62 s. It took 1,167 s for release
 1.6 on an idle machine of 8 cores, the first idle measurement since release

@@ -177,8 +177,8 @@ A clean clone of release 1.6.1 with an empty HOME passed `.ci/run` in 15
 minutes 5 seconds on an idle machine of 8 cores (`make ci` 902 s; `test`:
 254 passed, 0 failed; 184 coverage data files merged; `make link`: 5
 passed; `make mutants`: 78 rows; `make formal`: 16 jobs). A second clean
-clone of the same commit passed on another machine of 8 cores in 2,041 s
-(`make ci`; `test` 2,016 s, 254 passed, 0 failed).
+clone of the same commit passed `.ci/run` on another machine of 8 cores,
+with `make ci` taking 2,041 s (`test` 2,016 s, 254 passed, 0 failed).
 
 ## Measured results
 
@@ -362,7 +362,7 @@ Each line is a miss, a part not yet built or a weakness we know of.
   1.5 timing of the same path with ideal clocks and wires (`make
   mask-stages`, not rerun) missed by 12 ps. The linear steps after layer 2
   can move behind the register if a layout misses there.
-- CI misses its aim of ten minutes: `.ci/run` took 905 s on an idle
+- CI misses its aim of ten minutes: `make ci` took 902 s on an idle
   machine of 8 cores and 2,041 s on another, where each Verilator build of
   a test configuration took about 490 s.
 - The synthesis estimate of a whole build moves by up to about 100 ps with
